@@ -53,6 +53,32 @@ int hce_model_irq(long long k);
 /* Latency L of the specification. */
 int hce_model_latency(void);
 
+/* ----------------------------------------------------------------------------
+ * Additions to the call interface
+ * ---------------------------------------------------------------------------- */
+
+/* Playback and scenario RAM built (1), or answered with SLVERR as before
+ * they are built (0, the default). In the second case a write to their
+ * addresses also sets PROG_ERR, and whether a read does is left open.
+ * Kept across hce_model_reset. */
+void hce_model_set_playback(int built);
+
+/* With tracking on (1), the testbench reports the B handshake of every
+ * write through hce_model_bresp, and LATE, BUSY and PROG_ERR of a write
+ * stay undecided until its response. With tracking off (0, the default)
+ * they are taken as set from the clock after acceptance. Kept across
+ * hce_model_reset. */
+void hce_model_set_bresp_tracking(int on);
+
+/* B handshake at clock k of the oldest write still waiting for it. */
+void hce_model_bresp(long long k);
+
+/* 0 when the outcome of the last hce_model_write depended on a state change
+ * still inside its uncertainty window (commit taking effect, group
+ * completion, trigger, stop), 1 otherwise. The model takes such a change
+ * at its earliest clock. */
+int hce_model_write_decided(void);
+
 #ifdef __cplusplus
 }
 #endif

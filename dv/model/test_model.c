@@ -1,0 +1,1613 @@
+/* ============================================================================
+ * test_model.c  Self-test of the reference model against hand cases
+ * ============================================================================ */
+#include <math.h>
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include "hce_model_priv.h"
+#include "hce_farrow_coef.h"
+#include "hce_trig_table.h"
+
+/* ----------------------------------------------------------------------------
+ * Results
+ * ---------------------------------------------------------------------------- */
+static int passed, failed;
+static const char *test_name = "";
+
+static void check(int ok, int line, const char *format, ...)
+{
+    va_list args;
+
+    if (ok) {
+        passed++;
+        return;
+    }
+    failed++;
+    printf("FAIL %s (line %d): ", test_name, line);
+    va_start(args, format);
+    vprintf(format, args);
+    va_end(args);
+    printf("\n");
+}
+
+#define CHECK(cond, ...) check((cond), __LINE__, __VA_ARGS__)
+
+/* ----------------------------------------------------------------------------
+ * Register addresses and record fields
+ * ---------------------------------------------------------------------------- */
+#define A_ID          0x0000
+#define A_CONFIG      0x0004
+#define A_LATENCY     0x0008
+#define A_LEAD        0x000C
+#define A_S_MIN       0x0010
+#define A_STATUS      0x0020
+#define A_IRQ_EN      0x0024
+#define A_CLAMP       0x0028
+#define A_COUNT_LO    0x0030
+#define A_COUNT_HI    0x0034
+#define A_TRIG_LO     0x0038
+#define A_TRIG_HI     0x003C
+#define A_OUT_CTRL    0x0100
+#define A_ATTEN       0x0104
+#define A_NOISE_LEVEL 0x0108
+#define A_NOISE_CTRL  0x010C
+#define A_SAT_I       0x0120
+#define A_SAT_Q       0x0124
+#define A_SAT_CLEAR   0x0128
+#define A_COMMIT_LO   0x0200
+#define A_COMMIT_HI   0x0204
+#define A_COMMIT_CTRL 0x0208
+#define A_SEQ_STATE   0x020C
+#define A_PLAY_CTRL   0x0300
+#define A_BANK0_ARM   0x0304
+#define A_BANK1_ARM   0x0308
+#define A_START_LO    0x0310
+#define A_STAGE       0x1000
+#define A_SCEN        0x4000
+
+#define LD_ALL        0x7Fu
+#define LD_DELAY      0x01u
+#define LD_RATE       0x02u
+#define LD_PHASE      0x04u
+#define LD_FREQ       0x08u
+#define LD_GAIN       0x10u
+#define LD_ENABLE     0x20u
+#define LD_OFFSET     0x40u
+#define ENABLE        0x100u
+#define LAST_GROUP    0x40000000u
+#define LAST_SCENARIO 0x80000000u
+
+#define OKAY          HCE_MODEL_OKAY
+#define SLVERR        HCE_MODEL_SLVERR
+#define UNITY         0x4000u
+#define ONE_SAMPLE    (INT64_C(1) << 40)
+
+/* ----------------------------------------------------------------------------
+ * Stimulus and capture
+ * ---------------------------------------------------------------------------- */
+#define INPUT_RANDOM  0
+#define INPUT_CONST   1
+#define INPUT_IMPULSE 2
+#define CAPTURE       (1 << 18)
+
+static int     input_mode;
+static int     input_level;
+static int64_t impulse_at;
+static int64_t clk;
+static int32_t cap_i[2][CAPTURE];
+static int32_t cap_q[2][CAPTURE];
+static int     dac_errors;
+
+static int x_sample(int input, int64_t j, int component)
+{
+    uint64_t h;
+
+    if (j < 0)
+        return 0;
+    switch (input_mode) {
+    case INPUT_CONST:
+        return component ? 0 : input_level;
+    case INPUT_IMPULSE:
+        return (j == impulse_at && !component) ? input_level : 0;
+    default:
+        h = (uint64_t)j * 0x9E3779B97F4A7C15ull ^ (uint64_t)(input * 2 + component) * 0xC2B2AE3D27D4EB4Full;
+        h ^= h >> 29;
+        h *= 0xBF58476D1CE4E5B9ull;
+        h ^= h >> 32;
+        return (int)(h % 4095) - 2047;
+    }
+}
+
+static void start(int build)
+{
+    hce_model_reset(build);
+    clk = -1;
+    input_mode = INPUT_RANDOM;
+    input_level = 1000;
+    dac_errors = 0;
+    memset(cap_i, 0, sizeof cap_i);
+    memset(cap_q, 0, sizeof cap_q);
+}
+
+/* Gives ADC words through clock to, and collects DAC words launched before it */
+static void run_to(int64_t to)
+{
+    int o, k, input;
+
+    while (clk < to) {
+        int64_t c = clk + 1;
+        int64_t m = c - 1 - HCE_LATENCY;
+
+        if (m >= 0 && 4 * m + 3 < CAPTURE) {
+            for (o = 0; o < HCE_OUTPUTS; o++) {
+                int li[4], lq[4];
+                if (hce_model_dac(o, m, &li[0], &li[1], &li[2], &li[3],
+                                  &lq[0], &lq[1], &lq[2], &lq[3]) != 0)
+                    dac_errors++;
+                for (k = 0; k < 4; k++) {
+                    cap_i[o][4 * m + k] = li[k];
+                    cap_q[o][4 * m + k] = lq[k];
+                }
+            }
+        }
+
+        for (input = 0; input < 2; input++)
+            hce_model_adc(input, c,
+                          x_sample(input, 4 * c, 0), x_sample(input, 4 * c + 1, 0),
+                          x_sample(input, 4 * c + 2, 0), x_sample(input, 4 * c + 3, 0),
+                          x_sample(input, 4 * c, 1), x_sample(input, 4 * c + 1, 1),
+                          x_sample(input, 4 * c + 2, 1), x_sample(input, 4 * c + 3, 1));
+        clk = c;
+    }
+}
+
+/* Output samples up to s are captured once this returns */
+static void run_out(int64_t sample)
+{
+    run_to(sample / 4 + HCE_LATENCY + 1);
+}
+
+static int wr(int addr, uint32_t data)
+{
+    run_to(clk + 1);
+    return hce_model_write(clk, addr, (int)data, 0xF);
+}
+
+static int wr_strobe(int addr, uint32_t data, int strobe)
+{
+    run_to(clk + 1);
+    return hce_model_write(clk, addr, (int)data, strobe);
+}
+
+static int rd(int addr, uint32_t *data, uint32_t *mask)
+{
+    int d, m, resp;
+
+    run_to(clk + 1);
+    resp = hce_model_read(clk, addr, &d, &m);
+    *data = (uint32_t)d;
+    *mask = (uint32_t)m;
+    return resp;
+}
+
+/* Decided value of one bit: 1, 0, or -1 when undecided */
+static int rd_bit(int addr, int bit)
+{
+    uint32_t data, mask;
+
+    rd(addr, &data, &mask);
+    if (!(mask >> bit & 1u))
+        return -1;
+    return (int)(data >> bit & 1u);
+}
+
+static uint32_t rd_value(int addr)
+{
+    uint32_t data, mask;
+
+    rd(addr, &data, &mask);
+    return data;
+}
+
+/* ----------------------------------------------------------------------------
+ * Records and commits
+ * ---------------------------------------------------------------------------- */
+struct rec {
+    uint32_t w[16];
+};
+
+static struct rec tap_record(uint32_t control, int64_t delay, int32_t rate, uint32_t gain)
+{
+    struct rec r;
+
+    memset(&r, 0, sizeof r);
+    r.w[0] = control;
+    r.w[1] = (uint32_t)delay;
+    r.w[2] = (uint32_t)(delay >> 32);
+    r.w[3] = (uint32_t)rate;
+    r.w[6] = gain;
+    return r;
+}
+
+static void stage(int tap, const struct rec *r)
+{
+    int w;
+
+    for (w = 0; w < 16; w++)
+        wr(A_STAGE + 0x40 * tap + 4 * w, r->w[w]);
+}
+
+static void scenario(int record, const struct rec *r)
+{
+    int w;
+
+    for (w = 0; w < 16; w++)
+        wr(A_SCEN + 0x40 * record + 4 * w, r->w[w]);
+}
+
+/* COMMIT_CTRL is written two clocks after the call starts */
+static int commit(uint64_t time, uint32_t mask)
+{
+    wr(A_COMMIT_LO, (uint32_t)time);
+    wr(A_COMMIT_HI, (uint32_t)(time >> 32));
+    return wr(A_COMMIT_CTRL, mask);
+}
+
+static uint64_t next_ctrl_lead(void)
+{
+    return 4 * (uint64_t)(clk + 3) + HCE_COMMIT_LEAD;
+}
+
+/* ----------------------------------------------------------------------------
+ * Constants against the shared include files
+ * ---------------------------------------------------------------------------- */
+static long parse_param(const char *path, const char *name)
+{
+    char line[512], pattern[128];
+    long value = -1;
+    FILE *file = fopen(path, "r");
+
+    if (!file)
+        return -1;
+    snprintf(pattern, sizeof pattern, "localparam %s ", name);
+    while (fgets(line, sizeof line, file)) {
+        char *at = strstr(line, pattern);
+        char *eq;
+        if (!at || !(eq = strchr(at, '=')))
+            continue;
+        eq++;
+        while (*eq == ' ')
+            eq++;
+        if (strchr(eq, '\'')) {
+            char *tick = strchr(eq, '\'');
+            int base = tick[1] == 'h' ? 16 : 10;
+            char digits[64];
+            int n = 0;
+            for (tick += 2; *tick && n < 63; tick++)
+                if (*tick != '_' && *tick != ';' && *tick != ' ')
+                    digits[n++] = *tick;
+                else if (*tick == ';')
+                    break;
+            digits[n] = 0;
+            value = strtol(digits, NULL, base);
+        } else {
+            value = strtol(eq, NULL, 0);
+        }
+        break;
+    }
+    fclose(file);
+    return value;
+}
+
+static void test_constants(void)
+{
+    const char *params = "rtl/include/hce_params.vh";
+    const char *regmap = "rtl/include/hce_regmap.vh";
+    long latency;
+
+    test_name = "constants";
+    latency = parse_param(params, "HCE_LAT_ROW") + parse_param(params, "HCE_LAT_MEM")
+            + parse_param(params, "HCE_LAT_FARROW") + parse_param(params, "HCE_LAT_COMB");
+    CHECK(latency == HCE_LATENCY, "latency %ld", latency);
+    CHECK(parse_param(params, "HCE_TAPS") == HCE_TAPS, "taps");
+    CHECK(parse_param(params, "HCE_COMMIT_LEAD") == HCE_COMMIT_LEAD, "commit lead");
+    CHECK(parse_param(params, "HCE_S_MIN") == HCE_S_MIN, "S_MIN");
+    CHECK(parse_param(params, "HCE_GROUP_MAX") == HCE_GROUP_MAX, "group max");
+    CHECK(parse_param(params, "HCE_LAT_SETTING") == HCE_LAT_SETTING, "setting latency");
+    CHECK(parse_param(params, "HCE_OFFSET_MAX") == (long)HCE_OFFSET_MAX, "offset max");
+    CHECK(parse_param(params, "HCE_OUT_SHIFT") == HCE_OUT_SHIFT, "output shift");
+    CHECK(parse_param(regmap, "HCE_ID_VALUE") == (long)HCE_ID_VALUE, "ID value");
+    CHECK(parse_param(regmap, "HCE_REG_STAGE_BASE") == A_STAGE, "staging base");
+    CHECK(parse_param(regmap, "HCE_REG_SCEN_BASE") == A_SCEN, "scenario base");
+    CHECK(parse_param(regmap, "HCE_REG_COMMIT_CTRL") == A_COMMIT_CTRL, "COMMIT_CTRL");
+    CHECK(hce_model_latency() == 41, "latency call");
+}
+
+/* ----------------------------------------------------------------------------
+ * Generated tables
+ * ---------------------------------------------------------------------------- */
+static void test_tables(void)
+{
+    int i, m, mismatches = 0, close = 0;
+    int32_t cosine, sine;
+
+    test_name = "tables";
+    for (i = 0; i <= 1024; i++) {
+        long double exact = 65536.0L * sinl(3.14159265358979323846264338327950288L * i / 2048.0L);
+        long double fraction = exact - floorl(exact);
+        if (hce_trig(i) != hce_trig_table[i] || hce_trig(i) != (int)floorl(exact + 0.5L))
+            mismatches++;
+        if (fabsl(fraction - 0.5L) < 1e-6L)
+            close++;
+    }
+    CHECK(mismatches == 0, "%d sine entries differ from the generated table", mismatches);
+    CHECK(close == 0, "%d sine entries near a rounding tie", close);
+    CHECK(hce_trig(0) == 0 && hce_trig(1024) == 65536 && hce_trig(512) == 46341, "sine anchors");
+
+    hce_sincos(0x00000000u, &cosine, &sine);
+    CHECK(cosine == 65536 && sine == 0, "phase 0");
+    hce_sincos(0x40000000u, &cosine, &sine);
+    CHECK(cosine == 0 && sine == 65536, "quarter turn");
+    hce_sincos(0x80000000u, &cosine, &sine);
+    CHECK(cosine == -65536 && sine == 0, "half turn");
+    hce_sincos(0xC0000000u, &cosine, &sine);
+    CHECK(cosine == 0 && sine == -65536, "three quarter turn");
+    hce_sincos(0xFFF80000u, &cosine, &sine);
+    CHECK(cosine == 65536 && sine == 0, "phase rounding wraps to zero");
+    hce_sincos(0x0007FFFFu, &cosine, &sine);
+    CHECK(cosine == 65536 && sine == 0, "phase just below half a step");
+    hce_sincos(0x00080000u, &cosine, &sine);
+    CHECK(cosine == hce_trig(1023) && sine == hce_trig(1), "phase at half a step");
+
+    CHECK(HCE_FARROW_TAPS / 2 - 1 == HCE_FARROW_CENTER, "window centre H");
+    CHECK(HCE_FARROW_GUARD_FRAC == 4, "subfilter guard bits");
+
+    /* At mu = 0 (u = -1/2) the interpolator must pick w(H) */
+    for (i = 0; i < HCE_FARROW_TAPS; i++) {
+        double sum = 0.0;
+        for (m = 0; m <= HCE_FARROW_ORDER; m++)
+            sum += hce_farrow_coef[m][i] * pow(-0.5, m);
+        CHECK(fabs(sum - (i == HCE_FARROW_CENTER ? 65536.0 : 0.0)) < 1e-9,
+              "mu = 0 response at window index %d is %f", i, sum);
+    }
+
+    /* Worst case of every Horner stage over u, full-scale input */
+    {
+        double worst[HCE_FARROW_ORDER + 1] = { 0 };
+        int u;
+        for (u = -32768; u < 32768; u++) {
+            double x = u / 65536.0;
+            int stage_m;
+            for (stage_m = 0; stage_m <= HCE_FARROW_ORDER; stage_m++) {
+                double total = 0.0;
+                for (i = 0; i < HCE_FARROW_TAPS; i++) {
+                    double coefficient = 0.0;
+                    for (m = HCE_FARROW_ORDER; m >= stage_m; m--)
+                        coefficient = coefficient * x + hce_farrow_coef[m][i];
+                    total += fabs(coefficient);
+                }
+                total = total * 2048.0 / 4096.0 + HCE_FARROW_ORDER + 1;
+                if (total > worst[stage_m])
+                    worst[stage_m] = total;
+            }
+        }
+        for (m = 0; m <= HCE_FARROW_ORDER; m++)
+            CHECK(worst[m] < 131072.0, "Horner stage %d reaches %f, beyond 18 bits", m, worst[m]);
+    }
+}
+
+/* ----------------------------------------------------------------------------
+ * Flag bookkeeping
+ * ---------------------------------------------------------------------------- */
+static void test_flag_rules(void)
+{
+    struct hce_flag flag;
+
+    test_name = "flag rules";
+    memset(&flag, 0, sizeof flag);
+    hce_flag_init(&flag);
+
+    hce_flag_event(&flag, 10, 10, 0);
+    CHECK(hce_flag_state(&flag, 9) == HCE_NO, "before the event");
+    CHECK(hce_flag_state(&flag, 10) == HCE_YES, "at the event");
+    hce_flag_clear(&flag, 10);
+    CHECK(hce_flag_state(&flag, 11) == HCE_YES, "event in the clock of the clear survives");
+    hce_flag_clear(&flag, 11);
+    CHECK(hce_flag_state(&flag, 11) == HCE_NO, "clear one clock later");
+
+    hce_flag_event(&flag, 20, 26, 0);
+    CHECK(hce_flag_state(&flag, 19) == HCE_NO, "before earliest");
+    CHECK(hce_flag_state(&flag, 23) == HCE_MAYBE, "inside the window");
+    CHECK(hce_flag_state(&flag, 26) == HCE_YES, "at latest");
+    hce_flag_clear(&flag, 24);
+    CHECK(hce_flag_state(&flag, 30) == HCE_MAYBE, "clear inside the window");
+    hce_flag_prune(&flag, 28);
+    CHECK(hce_flag_state(&flag, 30) == HCE_MAYBE, "clear inside the window, pruned");
+    hce_flag_clear(&flag, 30);
+    CHECK(hce_flag_state(&flag, 30) == HCE_NO, "clear after the window");
+    hce_flag_prune(&flag, 40);
+    CHECK(hce_flag_state(&flag, 40) == HCE_NO, "pruned and cleared");
+
+    hce_flag_event(&flag, 50, 52, 1);
+    CHECK(hce_flag_state(&flag, 60) == HCE_MAYBE, "optional event");
+    hce_flag_prune(&flag, 58);
+    CHECK(hce_flag_state(&flag, 60) == HCE_MAYBE, "optional event, pruned");
+    hce_flag_clear(&flag, 61);
+    CHECK(hce_flag_state(&flag, 61) == HCE_NO, "optional event cleared");
+    hce_flag_free(&flag);
+}
+
+/* ----------------------------------------------------------------------------
+ * Register map
+ * ---------------------------------------------------------------------------- */
+static void test_registers(void)
+{
+    uint32_t data, mask;
+    int resp;
+
+    test_name = "registers";
+    start(HCE_MODEL_DUPLEX);
+    run_to(5);
+
+    CHECK(rd(A_ID, &data, &mask) == OKAY && data == 0x48434531u && mask == 0xFFFFFFFFu, "ID");
+    rd(A_CONFIG, &data, &mask);
+    CHECK(data == (0u | 12u << 8 | (uint32_t)HCE_FARROW_TAPS << 16 | (uint32_t)HCE_FARROW_ORDER << 24),
+          "CONFIG %08x", data);
+    CHECK(rd_value(A_LATENCY) == 41, "LATENCY");
+    CHECK(rd_value(A_LEAD) == 64, "COMMIT_LEAD");
+    CHECK(rd_value(A_S_MIN) == 128, "S_MIN");
+    CHECK(rd_value(A_ATTEN) == 0x8000 && rd_value(A_ATTEN + 0x40) == 0x8000, "ATTEN reset");
+    CHECK(rd(A_STATUS, &data, &mask) == OKAY && data == 0 && mask == 0xFFFFFFFFu, "STATUS reset");
+    CHECK(rd_value(A_SEQ_STATE) == 0, "SEQ_STATE reset");
+    CHECK(rd(0x0003, &data, &mask) == OKAY && data == 0x48434531u, "address bits 1:0 ignored");
+
+    /* Unmapped */
+    CHECK(rd(0x0014, &data, &mask) == SLVERR && data == 0, "unmapped read");
+    CHECK(wr(0x0014, 1) == SLVERR, "unmapped write");
+    CHECK(rd(0x012C, &data, &mask) == SLVERR, "unmapped output offset");
+    CHECK(rd(0x0180, &data, &mask) == SLVERR, "no third output");
+    CHECK(rd(0x1300, &data, &mask) == SLVERR, "beyond the staging set");
+
+    /* Read only and write-trigger */
+    CHECK(wr(A_ID, 0) == SLVERR, "RO write refused");
+    CHECK(wr(A_SEQ_STATE, 0) == SLVERR, "SEQ_STATE write refused");
+    CHECK(rd_bit(A_STATUS, HCE_ST_PROG_ERR) == 0, "RO write sets no flag");
+    CHECK(rd(A_NOISE_CTRL, &data, &mask) == OKAY && data == 0, "WT reads zero");
+    CHECK(rd(A_COMMIT_CTRL, &data, &mask) == OKAY && data == 0, "COMMIT_CTRL reads zero");
+
+    /* Partial strobe changes nothing */
+    CHECK(wr_strobe(A_ATTEN, 0x1234, 0x7) == SLVERR, "partial strobe refused");
+    CHECK(rd_value(A_ATTEN) == 0x8000, "partial strobe kept ATTEN");
+    CHECK(wr_strobe(A_STATUS, 0xFFFFFFFFu, 0x1) == SLVERR, "partial strobe on W1C");
+    CHECK(wr_strobe(A_COMMIT_LO, 5, 0x0) == SLVERR && rd_value(A_COMMIT_LO) == 0, "zero strobe");
+
+    /* Write first when a read meets it in one clock */
+    run_to(clk + 1);
+    resp = hce_model_write(clk, A_ATTEN, 0x1234, 0xF);
+    CHECK(resp == OKAY, "ATTEN write");
+    hce_model_read(clk, A_ATTEN, (int *)&data, (int *)&mask);
+    CHECK(data == 0x1234, "read in the clock of the write sees it");
+
+    /* Reserved bits */
+    CHECK(wr(A_ATTEN, 0xFFFF8001u) == OKAY && rd_value(A_ATTEN) == 0x8001u, "ATTEN reserved bits");
+    CHECK(wr(A_OUT_CTRL, 0xFFu) == OKAY && rd_value(A_OUT_CTRL) == 1u, "OUT_CTRL reserved bits");
+    CHECK(wr(A_IRQ_EN, 0xFFFFFFFFu) == OKAY && rd_value(A_IRQ_EN) == 0x7FFu, "IRQ_EN reserved bits");
+    CHECK(wr(A_STAGE + 0x40 * 3, 0xFFFFFFFFu) == OKAY && rd_value(A_STAGE + 0x40 * 3) == 0xC00F017Fu,
+          "CONTROL reserved bits");
+    CHECK(wr(A_STAGE + 8, 0xFFFFFFFFu) == OKAY && rd_value(A_STAGE + 8) == 0x1FFFFFu, "DELAY_HI bits");
+    CHECK(wr(A_STAGE + 4 * 13, 0xDEADBEEFu) == OKAY && rd_value(A_STAGE + 4 * 13) == 0xDEADBEEFu,
+          "RESERVED word stored");
+
+    /* Noise level below 2.0 */
+    CHECK(wr(A_NOISE_LEVEL, 0x2000) == OKAY, "noise 2.0");
+    CHECK(wr(A_NOISE_LEVEL, 0x1FFF) == SLVERR, "noise below 2.0");
+    CHECK(rd_value(A_NOISE_LEVEL) == 0x2000, "refused level kept the old value");
+    CHECK(rd_bit(A_STATUS, HCE_ST_PROG_ERR) == 1, "PROG_ERR from noise level");
+    CHECK(wr(A_NOISE_LEVEL, 0x11000) == OKAY, "noise 0x1000 * 2^(1-12) = 2.0");
+    CHECK(wr(A_NOISE_LEVEL, 0x10FFF) == SLVERR, "noise just below 2.0 with exponent");
+    CHECK(wr(A_NOISE_LEVEL, 0) == OKAY && rd_value(A_NOISE_LEVEL) == 0, "noise off");
+    CHECK(wr(A_NOISE_LEVEL, 0xF0000) == OKAY, "zero mantissa is a zero deviation");
+
+    /* W1C */
+    CHECK(wr(A_STATUS, 0) == OKAY && rd_bit(A_STATUS, HCE_ST_PROG_ERR) == 1, "write zero keeps flag");
+    CHECK(wr(A_STATUS, 1u << HCE_ST_PROG_ERR) == OKAY && rd_bit(A_STATUS, HCE_ST_PROG_ERR) == 0,
+          "write one clears flag");
+
+    /* Sample count and its shadow */
+    run_to(1000);
+    CHECK(rd(A_COUNT_LO, &data, &mask) == OKAY && data == 4 * 1001u && mask == 0xFFFFFFFFu, "COUNT_LO");
+    run_to(2000);
+    CHECK(rd_value(A_COUNT_HI) == 0, "COUNT_HI");
+
+    /* Seeds have no defined reset value, then read back */
+    CHECK(rd(A_OUT_CTRL + 0x10, &data, &mask) == OKAY && mask == 0, "seed undecided after reset");
+    CHECK(wr(A_OUT_CTRL + 0x10, 0xA5A5A5A5u) == OKAY && rd(A_OUT_CTRL + 0x10, &data, &mask) == OKAY
+          && data == 0xA5A5A5A5u && mask == 0xFFFFFFFFu, "seed read back");
+}
+
+/* ----------------------------------------------------------------------------
+ * One tap at an integer delay
+ * ---------------------------------------------------------------------------- */
+
+/* Rounding of the subfilters and of Horner at u = -1/2 stays below 2 units,
+ * so the output is within 1 DAC LSB of 16 * x(s - d). */
+static int near16(int32_t code, int x)
+{
+    return abs(code - 16 * x) <= 1;
+}
+
+static void test_integer_delay(void)
+{
+    struct rec r;
+    uint64_t time;
+    int64_t s;
+    int o, bad_before = 0, bad_after[2] = { 0, 0 }, exact = 0;
+    const int delay = 37;
+
+    test_name = "integer delay";
+    start(HCE_MODEL_DUPLEX);
+    run_to(10);
+
+    r = tap_record(LD_ALL | ENABLE, delay * ONE_SAMPLE, 0, UNITY);
+    stage(0, &r);
+    time = next_ctrl_lead() + 3;
+    CHECK(time % 4 == 3, "commit lane 3");
+    CHECK(commit(time, 1) == OKAY, "commit accepted");
+    CHECK(rd_bit(A_SEQ_STATE, 0) == 1, "commit pending");
+
+    run_out((int64_t)time + 4000);
+    CHECK(dac_errors == 0, "DAC calls answered");
+
+    for (s = 0; s < (int64_t)time; s++)
+        for (o = 0; o < 2; o++)
+            if (cap_i[o][s] != 0 || cap_q[o][s] != 0)
+                bad_before++;
+    for (s = (int64_t)time; s < (int64_t)time + 4000; s++)
+        for (o = 0; o < 2; o++) {
+            if (!near16(cap_i[o][s], x_sample(o, s - delay, 0))
+                || !near16(cap_q[o][s], x_sample(o, s - delay, 1)))
+                bad_after[o]++;
+            if (cap_i[o][s] == 16 * x_sample(o, s - delay, 0))
+                exact++;
+        }
+    CHECK(bad_before == 0, "%d nonzero samples before the commit", bad_before);
+    CHECK(bad_after[0] == 0, "%d output 0 samples off 16 x(s - d)", bad_after[0]);
+    CHECK(bad_after[1] == 0, "%d output 1 samples off 16 x(s - d) of input b", bad_after[1]);
+    CHECK(exact > 4000, "most samples exact (%d)", exact);
+    CHECK(rd_bit(A_SEQ_STATE, 0) == 0, "commit no longer pending");
+    CHECK(rd_bit(A_STATUS, HCE_ST_COMMIT) == 1, "COMMIT set");
+    CHECK(rd_bit(A_STATUS, HCE_ST_CLAMP) == 0, "no CLAMP");
+}
+
+/* ----------------------------------------------------------------------------
+ * Half-sample delay reads out the first subfilter
+ * ---------------------------------------------------------------------------- */
+static void test_fraction(void)
+{
+    struct rec r;
+    uint64_t time;
+    int i, bad = 0, m, u_index;
+    const int delay = 20;
+    const int64_t fractions[3] = { 0x8000, 0x4000, 0xC123 };
+
+    test_name = "fraction";
+    for (u_index = 0; u_index < 3; u_index++) {
+        int64_t mu = fractions[u_index];
+        int64_t u = mu - 32768;
+
+        start(HCE_MODEL_DUPLEX);
+        input_mode = INPUT_IMPULSE;
+        input_level = 1024;
+        impulse_at = 2000;
+        run_to(10);
+        r = tap_record(LD_ALL | ENABLE, delay * ONE_SAMPLE + (mu << 24), 0, UNITY);
+        stage(0, &r);
+        time = next_ctrl_lead();
+        CHECK(commit(time, 1) == OKAY, "commit");
+        run_out(impulse_at + delay + 20);
+
+        /* Output s sees the impulse at window index i = s - n + H - impulse */
+        for (i = 0; i < HCE_FARROW_TAPS; i++) {
+            int64_t s = impulse_at + delay - HCE_FARROW_CENTER + i;
+            int64_t b[HCE_FARROW_ORDER + 1], h;
+            for (m = 0; m <= HCE_FARROW_ORDER; m++)
+                b[m] = (hce_farrow_coef[m][i] * (int64_t)input_level + 2048) >> 12;
+            h = b[HCE_FARROW_ORDER];
+            for (m = HCE_FARROW_ORDER - 1; m >= 0; m--)
+                h = ((h * u + 32768) >> 16) + b[m];
+            if (cap_i[0][s] != h)
+                bad++;
+        }
+        CHECK(cap_i[0][impulse_at + delay - HCE_FARROW_CENTER - 1] == 0, "before the window");
+        CHECK(cap_i[0][impulse_at + delay - HCE_FARROW_CENTER + HCE_FARROW_TAPS] == 0, "after the window");
+    }
+    CHECK(bad == 0, "%d impulse response samples differ from the table", bad);
+}
+
+/* ----------------------------------------------------------------------------
+ * Enable
+ * ---------------------------------------------------------------------------- */
+static void test_disabled(void)
+{
+    struct rec r;
+    uint64_t time, off;
+    int64_t s;
+    int t, nonzero = 0, after = 0;
+
+    test_name = "disabled taps";
+    start(HCE_MODEL_DUPLEX);
+    run_to(10);
+
+    /* Every tap loaded with gain and delay but not enabled */
+    for (t = 0; t < HCE_TAPS; t++) {
+        r = tap_record(LD_DELAY | LD_GAIN, (t + 1) * ONE_SAMPLE, 0, UNITY);
+        stage(t, &r);
+    }
+    time = next_ctrl_lead();
+    CHECK(commit(time, HCE_TAP_MASK) == OKAY, "commit of disabled taps");
+    run_out((int64_t)time + 2000);
+    for (s = 0; s < (int64_t)time + 2000; s++)
+        if (cap_i[0][s] || cap_q[0][s] || cap_i[1][s] || cap_q[1][s])
+            nonzero++;
+    CHECK(nonzero == 0, "%d nonzero samples from disabled taps", nonzero);
+
+    /* Enable tap 4 only, then disable it again at a later lane */
+    r = tap_record(LD_ENABLE | ENABLE, 0, 0, 0);
+    run_to(clk + HCE_WINDOW_GROUP + 20);
+    stage(4, &r);
+    time = next_ctrl_lead() + 1;
+    CHECK(commit(time, 1u << 4) == OKAY, "enable");
+    run_to((int64_t)time / 4 + HCE_WINDOW_GROUP);
+    r = tap_record(LD_ENABLE, 0, 0, 0);
+    stage(4, &r);
+    off = next_ctrl_lead() + 2;
+    CHECK(commit(off, 1u << 4) == OKAY, "disable");
+    run_out((int64_t)off + 500);
+
+    for (s = (int64_t)time - 50; s < (int64_t)off + 500; s++) {
+        int expect_on = s >= (int64_t)time && s < (int64_t)off;
+        if (expect_on && near16(cap_i[0][s], x_sample(0, s - 5, 0)))
+            after++;
+        if (!expect_on && (cap_i[0][s] || cap_q[0][s]))
+            nonzero++;
+    }
+    CHECK(after == (int)(off - time), "tap 4 follows delay 5 while enabled (%d of %d)",
+          after, (int)(off - time));
+    CHECK(nonzero == 0, "%d nonzero samples while disabled", nonzero);
+}
+
+/* ----------------------------------------------------------------------------
+ * Commit lead, busy and cancel
+ * ---------------------------------------------------------------------------- */
+static void test_commit_rules(void)
+{
+    struct rec r;
+    uint64_t time, lead;
+    int64_t ctrl_clock, commit_clock;
+
+    test_name = "commit rules";
+    start(HCE_MODEL_DUPLEX);
+    run_to(10);
+    r = tap_record(LD_ALL | ENABLE, 3 * ONE_SAMPLE, 0, UNITY);
+    stage(0, &r);
+
+    /* One sample inside the lead */
+    lead = next_ctrl_lead();
+    CHECK(commit(lead - 1, 1) == SLVERR, "T = 4k + lead - 1 refused");
+    CHECK(rd_bit(A_STATUS, HCE_ST_LATE) == 1, "LATE set");
+    CHECK(rd_bit(A_SEQ_STATE, 0) == 0, "late commit not pending");
+    CHECK(wr(A_STATUS, 1u << HCE_ST_LATE) == OKAY && rd_bit(A_STATUS, HCE_ST_LATE) == 0, "LATE cleared");
+
+    /* Exactly at the lead */
+    lead = next_ctrl_lead();
+    time = lead;
+    CHECK(commit(time, 1) == OKAY, "T = 4k + lead accepted");
+    CHECK(rd_bit(A_STATUS, HCE_ST_LATE) == 0, "no LATE");
+
+    /* Busy keeps the pending commit */
+    CHECK(commit(time + 400, 2) == SLVERR, "second commit refused");
+    CHECK(rd_bit(A_STATUS, HCE_ST_BUSY) == 1, "BUSY set");
+
+    /* COMMIT flag window around the commit clock */
+    commit_clock = (int64_t)time / 4;
+    run_to(commit_clock - 2);
+    CHECK(rd_bit(A_STATUS, HCE_ST_COMMIT) == 0, "COMMIT clear before the commit clock");
+    CHECK(rd_bit(A_STATUS, HCE_ST_COMMIT) == -1, "COMMIT undecided at the commit clock");
+    run_to(commit_clock + HCE_WINDOW_GROUP - 1);
+    CHECK(rd_bit(A_STATUS, HCE_ST_COMMIT) == 1, "COMMIT set by the latest clock");
+    CHECK(rd_bit(A_SEQ_STATE, 0) == 0, "no longer pending");
+    run_out((int64_t)time + 100);
+    CHECK(near16(cap_i[0][time], x_sample(0, (int64_t)time - 3, 0)) && cap_i[0][time - 1] == 0,
+          "commit took effect at T exactly");
+
+    /* Cancel with the time outside the lead: nothing happens */
+    r = tap_record(LD_DELAY, 9 * ONE_SAMPLE, 0, 0);
+    stage(0, &r);
+    CHECK(wr(A_STATUS, 0x7FF) == OKAY, "clear flags");
+    time = next_ctrl_lead() + 200;
+    CHECK(commit(time, 1) == OKAY, "commit to cancel");
+    ctrl_clock = clk + 1;
+    CHECK(4 * (uint64_t)ctrl_clock + HCE_COMMIT_LEAD <= time, "cancel outside the lead");
+    CHECK(wr(A_COMMIT_CTRL, 0x80000000u) == OKAY, "cancel accepted");
+    CHECK(rd_bit(A_SEQ_STATE, 0) == 0, "cancelled");
+    run_out((int64_t)time + 200);
+    CHECK(near16(cap_i[0][time + 10], x_sample(0, (int64_t)time + 10 - 3, 0)), "delay unchanged");
+    CHECK(rd_bit(A_STATUS, HCE_ST_COMMIT) == 0, "no COMMIT after a cancel");
+
+    /* Cancel inside the lead: the commit still takes effect */
+    time = next_ctrl_lead() + 4 * 3;
+    CHECK(commit(time, 1) == OKAY, "commit inside a later cancel");
+    run_to(((int64_t)time - HCE_COMMIT_LEAD) / 4 + 1);
+    CHECK(4 * (uint64_t)(clk + 1) + HCE_COMMIT_LEAD > time, "cancel inside the lead");
+    CHECK(wr(A_COMMIT_CTRL, 0x80000000u) == OKAY, "late cancel returns OKAY");
+    run_out((int64_t)time + 200);
+    CHECK(near16(cap_i[0][time + 10], x_sample(0, (int64_t)time + 10 - 9, 0)), "late cancel ignored");
+    CHECK(rd_bit(A_STATUS, HCE_ST_COMMIT) == 1, "COMMIT after a late cancel");
+
+    /* Mask zero is accepted and changes nothing */
+    time = next_ctrl_lead();
+    CHECK(commit(time, 0) == OKAY, "zero mask accepted");
+    run_out((int64_t)time + 100);
+    CHECK(near16(cap_i[0][time + 10], x_sample(0, (int64_t)time + 10 - 9, 0)), "zero mask applied nothing");
+
+    /* Staging writes after the commit write are not part of it */
+    r = tap_record(LD_DELAY, 30 * ONE_SAMPLE, 0, 0);
+    stage(0, &r);
+    time = next_ctrl_lead() + 100;
+    CHECK(commit(time, 1) == OKAY, "commit");
+    r = tap_record(LD_DELAY, 50 * ONE_SAMPLE, 0, 0);
+    stage(0, &r);
+    run_out((int64_t)time + 100);
+    CHECK(near16(cap_i[0][time + 10], x_sample(0, (int64_t)time + 10 - 30, 0)), "staging copied at the write");
+}
+
+/* ----------------------------------------------------------------------------
+ * Saturation with every tap in phase
+ * ---------------------------------------------------------------------------- */
+static void test_saturation(void)
+{
+    struct rec r;
+    uint64_t on, off;
+    int64_t s;
+    int t, bad = 0, resp;
+    uint32_t data, mask;
+
+    test_name = "saturation";
+    start(HCE_MODEL_DUPLEX);
+    input_mode = INPUT_CONST;
+    input_level = 2047;
+    run_to(10);
+
+    for (t = 0; t < HCE_TAPS; t++) {
+        r = tap_record(LD_ALL | ENABLE, 2 * ONE_SAMPLE, 0, UNITY);
+        stage(t, &r);
+    }
+    on = next_ctrl_lead() + 1;
+    CHECK(commit(on, HCE_TAP_MASK) == OKAY, "twelve taps");
+    for (t = 0; t < HCE_TAPS; t++) {
+        r = tap_record(LD_ENABLE, 0, 0, 0);
+        stage(t, &r);
+    }
+    run_to((int64_t)on / 4 + 40);
+    off = next_ctrl_lead() + 2;
+    CHECK(commit(off, HCE_TAP_MASK) == OKAY, "off again");
+    run_out((int64_t)off + 100);
+
+    for (s = (int64_t)on; s < (int64_t)off; s++)
+        if (cap_i[0][s] != 32767 || cap_q[0][s] != 0)
+            bad++;
+    CHECK(bad == 0, "%d samples not saturated at +32767", bad);
+    CHECK(cap_i[0][on - 1] == 0 && cap_i[0][off] == 0, "saturation bounded by the commits");
+
+    run_to(clk + 10);
+    resp = rd(A_SAT_I, &data, &mask);
+    CHECK(resp == OKAY && mask == 0xFFFFFFFFu && data == off - on,
+          "SAT_I %u (mask %08x), expected %u", data, mask, (unsigned)(off - on));
+    CHECK(rd(A_SAT_Q, &data, &mask) == OKAY && data == 0 && mask == 0xFFFFFFFFu, "SAT_Q");
+    CHECK(rd(A_SAT_I + 0x40, &data, &mask) == OKAY && data == off - on && mask == 0xFFFFFFFFu,
+          "output 1 saturates from input b");
+    CHECK(rd_bit(A_STATUS, HCE_ST_SAT) == 1, "SAT flag");
+
+    CHECK(wr(A_SAT_CLEAR, 1) == OKAY, "SAT clear");
+    CHECK(rd_value(A_SAT_I) == off - on, "clear acts two clocks later");
+    run_to(clk + 1);
+    CHECK(rd(A_SAT_I, &data, &mask) == OKAY && data == 0 && mask == 0xFFFFFFFFu, "SAT_I cleared");
+}
+
+static void test_saturation_negative(void)
+{
+    struct rec r;
+    uint64_t on;
+    int t, resp;
+    uint32_t data, mask;
+
+    test_name = "negative saturation";
+    start(HCE_MODEL_DUPLEX);
+    input_mode = INPUT_CONST;
+    input_level = -2048;
+    run_to(10);
+    for (t = 0; t < HCE_TAPS; t++) {
+        r = tap_record(LD_ALL | ENABLE, 0, 0, UNITY);
+        stage(t, &r);
+    }
+    on = next_ctrl_lead();
+    CHECK(commit(on, HCE_TAP_MASK) == OKAY, "commit");
+    run_out((int64_t)on + 40);
+    CHECK(cap_i[0][on] == -32768 && cap_i[0][on + 39] == -32768, "negative full scale");
+
+    /* Counting continues, so the newest bits are undecided */
+    resp = rd(A_SAT_I, &data, &mask);
+    CHECK(resp == OKAY && mask != 0xFFFFFFFFu && (mask & 0xFFFF0000u) == 0xFFFF0000u,
+          "running count partly undecided (mask %08x)", mask);
+
+    /* One tap at -2048 is exactly -32768 and does not saturate */
+    start(HCE_MODEL_DUPLEX);
+    input_mode = INPUT_CONST;
+    input_level = -2048;
+    run_to(10);
+    r = tap_record(LD_ALL | ENABLE, 0, 0, UNITY);
+    stage(0, &r);
+    on = next_ctrl_lead();
+    CHECK(commit(on, 1) == OKAY, "commit");
+    run_out((int64_t)on + 100);
+    run_to(clk + 10);
+    CHECK(cap_i[0][on + 50] == -32768, "one tap at full scale");
+    CHECK(rd(A_SAT_I, &data, &mask) == OKAY && data == 0 && mask == 0xFFFFFFFFu, "no saturation count");
+    CHECK(rd_bit(A_STATUS, HCE_ST_SAT) == 0, "no SAT flag");
+}
+
+/* An attenuation chosen so that v is exactly 32768 must saturate */
+static void test_saturation_edge(void)
+{
+    struct rec r;
+    uint64_t time;
+    int64_t k, m, y, att, v_edge, v_below;
+    uint32_t data, mask;
+    int resp;
+
+    test_name = "saturation edge";
+    start(HCE_MODEL_DUPLEX);
+    input_mode = INPUT_CONST;
+    input_level = 1100;
+    run_to(10);
+    r = tap_record(LD_ALL | ENABLE, 0, 0, UNITY);
+    stage(0, &r);
+    time = next_ctrl_lead();
+    CHECK(commit(time, 1) == OKAY, "commit");
+    run_out((int64_t)time + 100);
+    y = cap_i[0][time + 50];
+
+    /* v = rnd(16384 * y * ATT, 29) = rnd(y * ATT, 15) */
+    att = (int64_t)ceil(32767.5 * 32768.0 / (double)y);
+    v_edge = (y * att + 16384) >> 15;
+    v_below = (y * (att - 1) + 16384) >> 15;
+    CHECK(att <= 0xFFFF && v_edge == 32768 && v_below == 32767, "edge ATT %lld", (long long)att);
+
+    CHECK(wr(A_ATTEN, (uint32_t)(att - 1)) == OKAY, "just below");
+    run_to(clk + 20);
+    CHECK(wr(A_ATTEN, (uint32_t)att) == OKAY, "edge");
+    k = clk;
+    run_to(clk + HCE_LATENCY + 20);
+    m = k + HCE_LAT_SETTING - HCE_LATENCY;
+    CHECK(cap_i[0][4 * m - 1] == 32767, "32767 below the edge");
+    CHECK(cap_i[0][4 * m] == 32767, "32768 saturated to 32767");
+    resp = rd(A_SAT_I, &data, &mask);
+    CHECK(resp == OKAY && data > 0 && (data & 3) == 0 && (mask & 0xFFFF0000u) == 0xFFFF0000u,
+          "samples at 32768 counted (%u/%08x)", data, mask);
+}
+
+/* ----------------------------------------------------------------------------
+ * Gain ramp
+ * ---------------------------------------------------------------------------- */
+static int32_t rnd_int(int64_t value, int shift)
+{
+    return (int32_t)((value + (INT64_C(1) << (shift - 1))) >> shift);
+}
+
+static void test_gain_ramp(void)
+{
+    struct rec r;
+    uint64_t time, time2;
+    int64_t s;
+    int32_t unity;
+    int bad = 0, bad2 = 0;
+    const int ramp = 1024;
+    const int ramp2 = 1536;
+
+    test_name = "gain ramp";
+    start(HCE_MODEL_DUPLEX);
+    input_mode = INPUT_CONST;
+    input_level = 1000;
+    run_to(10);
+
+    /* From zero to unity: ST = 2^30 / 1024 = 2^20 */
+    r = tap_record(LD_ALL | ENABLE, 5 * ONE_SAMPLE, 0, UNITY);
+    r.w[7] = 1u << 20;
+    r.w[9] = ramp;
+    stage(0, &r);
+    time = next_ctrl_lead() + 2;
+    CHECK(commit(time, 1) == OKAY, "ramp commit");
+
+    /* From unity to -0.5: ST = (-2^29 - 2^30) / 1536 = -2^20 */
+    r = tap_record(LD_GAIN, 0, 0, 0xE000u);
+    r.w[7] = (uint32_t)-(1 << 20);
+    r.w[9] = ramp2;
+    time2 = time + ramp + 500;
+    run_out((int64_t)time + 10);
+    stage(0, &r);
+    CHECK(commit(time2, 1) == OKAY, "second ramp commit");
+    run_out((int64_t)time2 + ramp2 + 200);
+
+    /* At unity the combiner passes y through, so y is read off the plateau */
+    unity = cap_i[0][time + ramp + 100];
+    CHECK(near16(unity, 1000), "plateau %d", unity);
+
+    for (s = (int64_t)time; s < (int64_t)time + ramp + 100; s++) {
+        int64_t g = s < (int64_t)time + ramp ? ((s - (int64_t)time) << 20) >> 16 : 0x4000;
+        if (cap_i[0][s] != rnd_int(g * unity, 14))
+            bad++;
+    }
+    CHECK(bad == 0, "%d samples off the first ramp", bad);
+    CHECK(cap_i[0][time - 1] == 0 && cap_i[0][time] == 0 && cap_i[0][time + 1] != 0, "ramp starts at T");
+    CHECK(cap_i[0][time + ramp] == unity && cap_i[0][time + ramp - 1] != unity, "ramp lands at T + N");
+
+    for (s = (int64_t)time2; s < (int64_t)time2 + ramp2 + 100; s++) {
+        int64_t acc = s < (int64_t)time2 + ramp2
+                    ? (INT64_C(1) << 30) - ((s - (int64_t)time2) << 20) : -(INT64_C(1) << 29);
+        int64_t g = acc >> 16;
+        if (cap_i[0][s] != rnd_int(g * unity, 14))
+            bad2++;
+    }
+    CHECK(bad2 == 0, "%d samples off the second ramp", bad2);
+    CHECK(cap_i[0][time2 + ramp2] == rnd_int(-0x2000 * (int64_t)unity, 14), "lands on -0.5");
+}
+
+static void test_gain_wrap(void)
+{
+    struct rec r;
+    uint64_t time;
+    int64_t s;
+    int32_t unity;
+    int bad = 0;
+
+    test_name = "gain wrap";
+    start(HCE_MODEL_DUPLEX);
+    input_mode = INPUT_CONST;
+    input_level = 1000;
+    run_to(10);
+
+    /* Unity first, then a ramp whose step overshoots and wraps modulo 2^32 */
+    r = tap_record(LD_ALL | ENABLE, 0, 0, UNITY);
+    stage(0, &r);
+    time = next_ctrl_lead();
+    CHECK(commit(time, 1) == OKAY, "unity");
+    run_out((int64_t)time + 100);
+    unity = cap_i[0][time + 50];
+
+    r = tap_record(LD_GAIN, 0, 0, 0x2000u);
+    r.w[7] = 0x40000000u;
+    r.w[9] = 8;
+    stage(0, &r);
+    time = next_ctrl_lead();
+    CHECK(commit(time, 1) == OKAY, "wrapping ramp");
+    run_out((int64_t)time + 100);
+    for (s = (int64_t)time; s < (int64_t)time + 20; s++) {
+        uint32_t acc = s < (int64_t)time + 8 ? 0x40000000u + (uint32_t)(s - (int64_t)time) * 0x40000000u
+                                             : 0x20000000u;
+        int64_t g = (int32_t)acc >> 16;
+        if (cap_i[0][s] != rnd_int(g * unity, 14))
+            bad++;
+    }
+    CHECK(bad == 0, "%d samples off the wrapping ramp", bad);
+}
+
+/* ----------------------------------------------------------------------------
+ * Doppler phase and rotation
+ * ---------------------------------------------------------------------------- */
+static void test_rotation(void)
+{
+    struct rec r;
+    uint64_t time;
+    int64_t s;
+    int bad = 0;
+
+    test_name = "rotation";
+    start(HCE_MODEL_DUPLEX);
+    input_mode = INPUT_CONST;
+    input_level = 1000;
+    run_to(10);
+
+    /* Quarter turn per sample starting at a quarter turn */
+    r = tap_record(LD_ALL | ENABLE, 0, 0, UNITY);
+    r.w[4] = 0x40000000u;
+    r.w[5] = 0x40000000u;
+    stage(0, &r);
+    time = next_ctrl_lead() + 1;
+    CHECK(commit(time, 1) == OKAY, "commit");
+    run_out((int64_t)time + 200);
+
+    for (s = (int64_t)time; s < (int64_t)time + 200; s++) {
+        int quarter = (int)((s - (int64_t)time + 1) & 3);
+        int32_t ei = quarter == 0 ? 16000 : quarter == 2 ? -16000 : 0;
+        int32_t eq = quarter == 1 ? 16000 : quarter == 3 ? -16000 : 0;
+        if (abs(cap_i[0][s] - ei) > 1 || abs(cap_q[0][s] - eq) > 1)
+            bad++;
+    }
+    CHECK(bad == 0, "%d samples off the rotation", bad);
+}
+
+/* ----------------------------------------------------------------------------
+ * Delay clamp at both bounds
+ * ---------------------------------------------------------------------------- */
+static void test_clamp(void)
+{
+    struct rec r;
+    uint64_t time;
+    int64_t m, s;
+    int k, bad = 0, lanes_bad = 0;
+    const struct hce_lanes *lanes;
+
+    test_name = "clamp";
+    start(HCE_MODEL_DUPLEX);
+    run_to(10);
+
+    r = tap_record(LD_ALL | ENABLE, 4000 * ONE_SAMPLE, 0, UNITY);
+    stage(2, &r);
+    time = next_ctrl_lead();
+    CHECK(commit(time, 1u << 2) == OKAY, "delay 4000");
+    run_out((int64_t)time + 10);
+    CHECK(rd_value(A_CLAMP) == 0 && rd_bit(A_STATUS, HCE_ST_CLAMP) == 0, "no clamp yet");
+
+    /* Lane 0 load of delay 0 with the most negative rate */
+    r = tap_record(LD_DELAY | LD_RATE, 0, INT32_MIN, 0);
+    stage(2, &r);
+    time = next_ctrl_lead();
+    CHECK(time % 4 == 0, "lane 0");
+    CHECK(commit(time, 1u << 2) == OKAY, "delay 0, rate -2^31");
+    run_out((int64_t)time + 400);
+
+    m = (int64_t)time / 4;
+    lanes = &hce_md->clock[m & (HCE_CLOCK_RING - 1)].tap[2];
+    for (k = 0; k < 4; k++)
+        if (lanes->delay[k] != 0)
+            lanes_bad++;
+    CHECK(lanes_bad == 0, "lanes of the commit clock clamp to 0");
+    CHECK(hce_md->tap[2].delay == 0, "state clamps to 0, not wrapped");
+    for (s = (int64_t)time; s < (int64_t)time + 400; s++)
+        if (!near16(cap_i[0][s], x_sample(0, s, 0)))
+            bad++;
+    CHECK(bad == 0, "%d samples not at delay 0", bad);
+    CHECK(near16(cap_i[0][time - 1], x_sample(0, (int64_t)time - 1 - 4000, 0)), "old delay before");
+    CHECK(rd_bit(A_CLAMP, 2) == 1 && rd_bit(A_CLAMP, 0) == 0, "CLAMP bit of tap 2");
+    CHECK(rd_bit(A_STATUS, HCE_ST_CLAMP) == 1, "STATUS CLAMP");
+
+    /* Clearing STATUS leaves the per-tap bit, and the clamp sets it again */
+    CHECK(wr(A_STATUS, 1u << HCE_ST_CLAMP) == OKAY, "clear STATUS CLAMP");
+    CHECK(rd_bit(A_CLAMP, 2) == 1, "per-tap bit independent");
+    run_to(clk + 20);
+    CHECK(rd_bit(A_STATUS, HCE_ST_CLAMP) == 1, "still clamping");
+
+    /* Rate zero stops the clamp, then the flags clear for good */
+    r = tap_record(LD_RATE, 0, 0, 0);
+    stage(2, &r);
+    time = next_ctrl_lead();
+    CHECK(commit(time, 1u << 2) == OKAY, "rate 0");
+    run_to((int64_t)time / 4 + 20);
+    CHECK(wr(A_CLAMP, 0xFFF) == OKAY && wr(A_STATUS, 0x7FF) == OKAY, "clear");
+    run_to(clk + 20);
+    CHECK(rd_value(A_CLAMP) == 0 && rd_bit(A_STATUS, HCE_ST_CLAMP) == 0, "no clamp at rate 0");
+
+    /* Upper bound with the most positive rate */
+    r = tap_record(LD_DELAY | LD_RATE, HCE_DMAX - 3 * (INT64_C(1) << 31), INT32_MAX, 0);
+    stage(2, &r);
+    time = next_ctrl_lead() + 1;
+    CHECK(commit(time, 1u << 2) == OKAY, "near the top");
+    run_to((int64_t)time / 4 + 3);
+    lanes = &hce_md->clock[((int64_t)time / 4) & (HCE_CLOCK_RING - 1)].tap[2];
+    CHECK(lanes->delay[1] == HCE_DMAX - 3 * (INT64_C(1) << 31), "lane 1 loaded");
+    CHECK(lanes->delay[2] == HCE_DMAX - 3 * (INT64_C(1) << 31) + INT32_MAX, "lane 2 below the top");
+    CHECK(lanes->delay[3] == HCE_DMAX - 3 * (INT64_C(1) << 31) + 2 * (int64_t)INT32_MAX, "lane 3 below the top");
+    CHECK(hce_md->tap[2].delay == HCE_DMAX, "state clamps at DMAX");
+    run_to(clk + 30);
+    CHECK(rd_bit(A_CLAMP, 2) == 1, "CLAMP at the top");
+}
+
+/* ----------------------------------------------------------------------------
+ * Rate-only commit keeps the delay continuous
+ * ---------------------------------------------------------------------------- */
+static void test_continuity(void)
+{
+    struct rec r;
+    uint64_t time;
+    int64_t m, base;
+    const int64_t rate = 1000000, rate2 = -3000000;
+    const struct hce_lanes *lanes;
+
+    test_name = "continuity";
+    start(HCE_MODEL_DUPLEX);
+    run_to(10);
+    base = 100 * ONE_SAMPLE;
+    r = tap_record(LD_DELAY | LD_RATE | LD_PHASE | LD_FREQ, base, (int32_t)rate, 0);
+    r.w[5] = 1000;
+    stage(0, &r);
+    time = next_ctrl_lead();
+    CHECK(commit(time, 1) == OKAY, "start");
+
+    r = tap_record(LD_RATE | LD_FREQ, 0, (int32_t)rate2, 0);
+    r.w[5] = (uint32_t)-7;
+    stage(0, &r);
+    run_to(clk + 20);
+    CHECK(commit(time + 402, 1) == OKAY, "rate change at lane 2");
+    run_to((int64_t)(time + 402) / 4 + 3);
+
+    m = (int64_t)(time + 402) / 4;
+    lanes = &hce_md->clock[m & (HCE_CLOCK_RING - 1)].tap[0];
+    CHECK(lanes->delay[0] == base + 400 * rate && lanes->delay[1] == base + 401 * rate, "old lanes");
+    CHECK(lanes->delay[2] == base + 402 * rate, "base lane continuous");
+    CHECK(lanes->delay[3] == base + 402 * rate + rate2, "new rate from the base lane");
+    CHECK(lanes->phase[2] == 402u * 1000u && lanes->phase[3] == 402u * 1000u - 7u, "phase continuous");
+    lanes = &hce_md->clock[(m + 1) & (HCE_CLOCK_RING - 1)].tap[0];
+    CHECK(lanes->delay[0] == base + 402 * rate + 2 * rate2, "state after the clock");
+}
+
+/* ----------------------------------------------------------------------------
+ * Output settings timing
+ * ---------------------------------------------------------------------------- */
+static void test_settings(void)
+{
+    struct rec r;
+    uint64_t time;
+    int64_t k, m;
+    int32_t before, after, plain;
+
+    test_name = "settings";
+    start(HCE_MODEL_DUPLEX);
+    input_mode = INPUT_CONST;
+    input_level = 1001;
+    run_to(10);
+    r = tap_record(LD_ALL | ENABLE, 0, 0, UNITY);
+    stage(0, &r);
+    time = next_ctrl_lead();
+    CHECK(commit(time, 1) == OKAY, "commit");
+    run_out((int64_t)time + 100);
+
+    CHECK(wr(A_ATTEN, 0x4000) == OKAY, "ATTEN half");
+    k = clk;
+    CHECK(wr(A_OUT_CTRL + 0x40, 1) == OKAY, "output 1 offset binary");
+    run_to(clk + HCE_LATENCY + 20);
+
+    m = k + HCE_LAT_SETTING - HCE_LATENCY;
+    before = cap_i[0][4 * m - 1];
+    after = cap_i[0][4 * m];
+    CHECK(abs(before - 16016) <= 1, "unity before %d", before);
+    CHECK(after == rnd_int((int64_t)before * 0x4000, 15), "half from launch k + 8 (%d)", after);
+    plain = cap_i[1][4 * m + 3];
+    CHECK(abs(plain - 16016) <= 1, "output 1 two's complement up to launch k + 8 (%d)", plain);
+    CHECK(cap_i[1][4 * m + 4] == plain + 32768 && cap_q[1][4 * m + 4] == 32768,
+          "output 1 offset binary from launch k + 9");
+    CHECK(cap_q[1][4 * m + 3] == 0, "zero Q in two's complement");
+    CHECK(rd_value(A_ATTEN + 0x40) == 0x8000, "output 1 ATTEN untouched");
+}
+
+/* ----------------------------------------------------------------------------
+ * Trigger and interrupt
+ * ---------------------------------------------------------------------------- */
+static void test_trigger_irq(void)
+{
+    uint32_t data, mask;
+    int64_t k;
+    int irq_early, irq_mid, irq_late;
+
+    test_name = "trigger and irq";
+    start(HCE_MODEL_DUPLEX);
+    run_to(100);
+    CHECK(wr(A_IRQ_EN, 1u << HCE_ST_TRIG) == OKAY, "IRQ_EN");
+    run_to(120);
+    k = clk;
+    hce_model_trigger(k);
+    irq_early = hce_model_irq(k - 1);
+    irq_mid = hce_model_irq(k + 1);
+    run_to(k + 1);
+    CHECK(rd(A_TRIG_LO, &data, &mask) == OKAY && mask != 0xFFFFFFFFu, "TRIG_LO undecided in the window");
+    run_to(k + HCE_WINDOW_TRIGGER + 2);
+    irq_late = hce_model_irq(clk);
+    CHECK(irq_early == 0, "irq low before the trigger");
+    CHECK(irq_mid == -1, "irq either inside the window");
+    CHECK(irq_late == 1, "irq high after the window");
+    CHECK(rd(A_TRIG_LO, &data, &mask) == OKAY && data == 4 * (uint32_t)k && mask == 0xFFFFFFFFu, "TRIG_LO");
+    CHECK(rd_value(A_TRIG_HI) == 0, "TRIG_HI");
+    CHECK(rd_bit(A_STATUS, HCE_ST_TRIG) == 1, "TRIG flag");
+
+    CHECK(wr(A_STATUS, 1u << HCE_ST_TRIG) == OKAY, "clear TRIG");
+    k = clk;
+    CHECK(hce_model_irq(k) == -1, "irq follows the clear within two clocks");
+    run_to(k + 2);
+    CHECK(hce_model_irq(k + 2) == 0, "irq low two clocks after the clear");
+
+    CHECK(wr(A_IRQ_EN, 0) == OKAY, "disable");
+    run_to(clk + 1);
+    hce_model_trigger(clk);
+    run_to(clk + 20);
+    CHECK(hce_model_irq(clk) == 0, "masked flag gives no irq");
+    CHECK(wr(A_IRQ_EN, 1u << HCE_ST_TRIG) == OKAY, "enable with the flag set");
+    k = clk;
+    run_to(k + 2);
+    CHECK(hce_model_irq(k + 2) == 1, "irq after IRQ_EN set");
+}
+
+/* ----------------------------------------------------------------------------
+ * Array build offsets
+ * ---------------------------------------------------------------------------- */
+static void test_array(void)
+{
+    struct rec r;
+    uint64_t time;
+    int64_t s;
+    int bad0 = 0, bad1 = 0, bad2 = 0;
+    uint32_t data, mask;
+
+    test_name = "array";
+    start(HCE_MODEL_ARRAY);
+    run_to(10);
+    CHECK(rd(A_CONFIG, &data, &mask) == OKAY && (data & 0xF) == 1, "CONFIG build");
+
+    r = tap_record(LD_ALL | ENABLE, 10 * ONE_SAMPLE, 0, UNITY);
+    r.w[10] = 0;
+    r.w[11] = 0x30000;
+    r.w[12] = 0x4000u << 16;
+    stage(0, &r);
+    time = next_ctrl_lead();
+    CHECK(commit(time, 1) == OKAY, "commit");
+    run_out((int64_t)time + 600);
+
+    /* Output 1 delayed by 3 more samples and turned a quarter */
+    for (s = (int64_t)time; s < (int64_t)time + 600; s++) {
+        if (!near16(cap_i[0][s], x_sample(0, s - 10, 0)) || !near16(cap_q[0][s], x_sample(0, s - 10, 1)))
+            bad0++;
+        if (!near16(cap_i[1][s], -x_sample(0, s - 13, 1)) || !near16(cap_q[1][s], x_sample(0, s - 13, 0)))
+            bad1++;
+    }
+    CHECK(bad0 == 0, "%d output 0 samples off", bad0);
+    CHECK(bad1 == 0, "%d output 1 samples off", bad1);
+
+    /* Offsets above 8.0 are taken as 8.0 */
+    r = tap_record(LD_OFFSET, 0, 0, 0);
+    r.w[10] = 0xFFFFF;
+    r.w[11] = 0x80001;
+    stage(0, &r);
+    time = next_ctrl_lead();
+    CHECK(commit(time, 1) == OKAY, "offset commit");
+    run_out((int64_t)time + 300);
+    for (s = (int64_t)time; s < (int64_t)time + 300; s++)
+        if (!near16(cap_i[0][s], x_sample(0, s - 18, 0)) || !near16(cap_i[1][s], x_sample(0, s - 18, 0)))
+            bad2++;
+    CHECK(bad2 == 0, "%d samples off with offsets at 8.0", bad2);
+
+    /* The Duplex build ignores LD_OFFSET */
+    start(HCE_MODEL_DUPLEX);
+    run_to(10);
+    r = tap_record(LD_ALL | ENABLE, 10 * ONE_SAMPLE, 0, UNITY);
+    r.w[10] = 0x30000;
+    r.w[12] = 0x4000u;
+    stage(0, &r);
+    time = next_ctrl_lead();
+    CHECK(commit(time, 1) == OKAY, "duplex commit");
+    run_out((int64_t)time + 100);
+    CHECK(near16(cap_i[0][time + 50], x_sample(0, (int64_t)time + 50 - 10, 0)), "duplex ignores offsets");
+}
+
+/* ----------------------------------------------------------------------------
+ * Scenario playback
+ * ---------------------------------------------------------------------------- */
+static struct rec group_record(int tap, uint32_t control, int64_t delay, uint64_t offset)
+{
+    struct rec r = tap_record(control | (uint32_t)tap << 16, delay, 0, UNITY);
+
+    r.w[14] = (uint32_t)offset;
+    r.w[15] = (uint32_t)(offset >> 32);
+    return r;
+}
+
+static void test_playback_interim(void)
+{
+    uint32_t data, mask;
+
+    test_name = "playback not built";
+    start(HCE_MODEL_DUPLEX);
+    hce_model_set_playback(0);
+    run_to(10);
+    CHECK(wr(A_PLAY_CTRL, 1) == SLVERR, "PLAY_CTRL refused");
+    CHECK(rd_bit(A_STATUS, HCE_ST_PROG_ERR) == 1, "PROG_ERR");
+    CHECK(wr(A_STATUS, 0x7FF) == OKAY, "clear");
+    CHECK(wr(A_SCEN + 0x40, 5) == SLVERR && rd_bit(A_STATUS, HCE_ST_PROG_ERR) == 1, "RAM write refused");
+    CHECK(wr(A_STATUS, 0x7FF) == OKAY, "clear");
+    CHECK(rd(A_SCEN, &data, &mask) == SLVERR, "RAM read refused");
+    CHECK(rd(A_START_LO, &data, &mask) == SLVERR, "START_LO refused");
+    CHECK(rd_bit(A_STATUS, HCE_ST_PROG_ERR) == -1, "whether a read sets PROG_ERR is open");
+    run_to(clk + 2);
+    CHECK(wr(A_STATUS, 0x7FF) == OKAY, "clear");
+    CHECK(rd_bit(A_STATUS, HCE_ST_PROG_ERR) == 0, "cleared");
+    CHECK(rd(A_SEQ_STATE, &data, &mask) == OKAY && data == 0, "SEQ_STATE still mapped");
+    CHECK(wr(A_STAGE, 1) == OKAY, "staging still writable");
+}
+
+static void test_playback(void)
+{
+    struct rec r;
+    int64_t k, s0, g1, g2;
+    uint32_t data, mask;
+    int bad = 0, resp;
+    int64_t s;
+
+    test_name = "playback";
+    start(HCE_MODEL_DUPLEX);
+    hce_model_set_playback(1);
+    run_to(10);
+
+    /* Arming checks */
+    r = group_record(0, LD_ALL | ENABLE, 10 * ONE_SAMPLE, 256);
+    scenario(0, &r);
+    CHECK(wr(A_BANK0_ARM, 1) == SLVERR, "record 0 without LAST_GROUP");
+    r.w[0] |= LAST_GROUP;
+    scenario(0, &r);
+    r = group_record(0, LD_DELAY | LAST_GROUP | LAST_SCENARIO, 20 * ONE_SAMPLE, 512);
+    scenario(1, &r);
+    CHECK(wr(A_BANK0_ARM, 0) == SLVERR, "count 0");
+    CHECK(wr(A_BANK0_ARM, 129) == SLVERR, "count 129");
+    CHECK(wr(A_PLAY_CTRL, 1) == SLVERR, "start without bank 0");
+    CHECK(wr(A_STATUS, 0x7FF) == OKAY, "clear");
+    CHECK(wr(A_BANK0_ARM, 2) == OKAY, "arm bank 0");
+    CHECK(wr(A_BANK0_ARM, 2) == SLVERR, "arm twice");
+    CHECK(wr(A_SCEN + 0x40 * 5, 1) == SLVERR, "write to an owned bank");
+    CHECK(wr(A_SCEN + 0x40 * 130, 1) == OKAY, "write to bank 1");
+    resp = rd(A_SEQ_STATE, &data, &mask);
+    CHECK(resp == OKAY && data == 0x50 && mask == 0xFFFFFFFFu,
+          "bank 0 owned and armed (%02x/%08x)", data, mask);
+    CHECK(rd(A_SCEN + 0x40 * 0 + 4 * 14, &data, &mask) == OKAY && data == 256 && mask == 0xFFFFFFFFu,
+          "RAM read back");
+    CHECK(rd(A_SCEN + 0x40 * 200, &data, &mask) == OKAY && mask == 0, "unwritten RAM undecided");
+
+    /* Pending host commit makes start busy */
+    CHECK(commit(next_ctrl_lead() + 400, 0) == OKAY, "host commit");
+    CHECK(wr(A_PLAY_CTRL, 1) == SLVERR && rd_bit(A_STATUS, HCE_ST_BUSY) == 1, "start busy");
+    run_to(clk + 120);
+    CHECK(wr(A_STATUS, 0x7FF) == OKAY, "clear");
+
+    /* Start and the two groups */
+    CHECK(wr(A_STAGE, 0x7F) == OKAY, "staging before start");
+    CHECK(wr(A_PLAY_CTRL, 1) == OKAY, "start");
+    k = clk;
+    s0 = 4 * k;
+    CHECK(rd_value(A_STAGE) == 0, "start clears the staging set");
+    CHECK(rd_value(A_START_LO) == (uint32_t)s0, "START_LO");
+    CHECK(wr(A_STAGE, 1) == SLVERR, "staging write while running");
+    CHECK(commit(next_ctrl_lead() + 4000, 1) == SLVERR, "host commit while running");
+    CHECK(wr(A_PLAY_CTRL, 1) == SLVERR, "start while running");
+    CHECK(rd_bit(A_STATUS, HCE_ST_PROG_ERR) == 1 && rd_bit(A_STATUS, HCE_ST_BUSY) == 0, "PROG_ERR only");
+    resp = rd(A_SEQ_STATE, &data, &mask);
+    CHECK(resp == OKAY && (data & 0x17) == 0x14 && (mask & 0x37) == 0x37,
+          "running (%02x/%08x)", data, mask);
+
+    g1 = s0 + 256;
+    g2 = s0 + 512;
+    run_out(g2 + 300);
+    run_to(g2 / 4 + HCE_WINDOW_GROUP + 1);
+    for (s = g1 - 20; s < g2 + 300; s++) {
+        int32_t expect = s < g1 ? 0 : 16 * x_sample(0, s - (s < g2 ? 10 : 20), 0);
+        if (abs(cap_i[0][s] - expect) > 1)
+            bad++;
+    }
+    CHECK(bad == 0, "%d samples off the scenario", bad);
+    CHECK(rd_bit(A_STATUS, HCE_ST_PLAY_END) == 1, "PLAY_END");
+    CHECK(rd_bit(A_STATUS, HCE_ST_BANK0_FREE) == 1, "BANK0_FREE");
+    CHECK(rd_bit(A_STATUS, HCE_ST_BANK1_FREE) == 0, "no BANK1_FREE");
+    CHECK(rd_bit(A_STATUS, HCE_ST_COMMIT) == 1, "groups set COMMIT");
+    CHECK(rd_bit(A_STATUS, HCE_ST_LATE) == 0, "no LATE");
+    CHECK(rd(A_SEQ_STATE, &data, &mask) == OKAY && data == 0 && mask == 0xFFFFFFFFu, "idle again");
+    CHECK(wr(A_SCEN + 0x40 * 5, 1) == OKAY, "bank 0 back with the host");
+}
+
+static void test_playback_late(void)
+{
+    struct rec r;
+    int64_t s0;
+    int64_t s;
+    int bad = 0;
+
+    test_name = "playback lateness";
+    start(HCE_MODEL_DUPLEX);
+    hce_model_set_playback(1);
+    run_to(10);
+
+    /* Offsets 64 and 200 are late (limits 128 and 256), 400 is on time (limit 384) */
+    r = group_record(0, LD_ALL | ENABLE | LAST_GROUP, 10 * ONE_SAMPLE, 64);
+    scenario(0, &r);
+    r = group_record(0, LD_ALL | ENABLE | LAST_GROUP, 11 * ONE_SAMPLE, 200);
+    scenario(1, &r);
+    r = group_record(0, LD_ALL | ENABLE | LAST_GROUP, 12 * ONE_SAMPLE, 400);
+    scenario(2, &r);
+    CHECK(wr(A_BANK0_ARM, 3) == OKAY, "arm");
+    CHECK(wr(A_PLAY_CTRL, 1) == OKAY, "start");
+    s0 = 4 * clk;
+
+    run_to((s0 + 128) / 4 - 2);
+    CHECK(rd_bit(A_STATUS, HCE_ST_LATE) == 0, "no LATE before the limit");
+    run_to((s0 + 128) / 4 + HCE_WINDOW_GROUP);
+    CHECK(rd_bit(A_STATUS, HCE_ST_LATE) == 1, "LATE at the limit");
+    run_out(s0 + 600);
+    run_to(clk + 20);
+    for (s = s0; s < s0 + 600; s++) {
+        int32_t expect = s < s0 + 400 ? 0 : 16 * x_sample(0, s - 12, 0);
+        if (abs(cap_i[0][s] - expect) > 1)
+            bad++;
+    }
+    CHECK(bad == 0, "%d samples off: late groups must not apply", bad);
+    CHECK(rd_bit(A_STATUS, HCE_ST_UNDERRUN) == 1, "UNDERRUN at the end of bank 0");
+    CHECK(rd_bit(A_STATUS, HCE_ST_BANK0_FREE) == 1, "BANK0_FREE");
+    CHECK(rd_bit(A_SEQ_STATE, 2) == 0, "playback ended");
+}
+
+static void test_playback_banks(void)
+{
+    struct rec r;
+    int64_t s0, s;
+    int i, bad = 0;
+
+    test_name = "playback banks";
+    start(HCE_MODEL_DUPLEX);
+    hce_model_set_playback(1);
+    run_to(10);
+
+    /* Bank 0 with one group, bank 1 with one group ending the scenario */
+    r = group_record(0, LD_ALL | ENABLE | LAST_GROUP, 5 * ONE_SAMPLE, 200);
+    scenario(0, &r);
+    r = group_record(0, LD_DELAY | LAST_GROUP | LAST_SCENARIO, 7 * ONE_SAMPLE, 1000);
+    scenario(128, &r);
+    CHECK(wr(A_BANK0_ARM, 1) == OKAY && wr(A_BANK1_ARM, 1) == OKAY, "arm both");
+    CHECK(wr(A_PLAY_CTRL, 1) == OKAY, "start");
+    s0 = 4 * clk;
+    run_out(s0 + 1300);
+    run_to(clk + 20);
+    for (s = s0 + 200; s < s0 + 1300; s++)
+        if (abs(cap_i[0][s] - 16 * x_sample(0, s - (s < s0 + 1000 ? 5 : 7), 0)) > 1)
+            bad++;
+    CHECK(bad == 0, "%d samples off across banks", bad);
+    CHECK(rd_bit(A_STATUS, HCE_ST_BANK0_FREE) == 1 && rd_bit(A_STATUS, HCE_ST_BANK1_FREE) == 1, "both free");
+    CHECK(rd_bit(A_STATUS, HCE_ST_PLAY_END) == 1 && rd_bit(A_STATUS, HCE_ST_UNDERRUN) == 0, "end");
+
+    /* A group of 13 records is a programming error */
+    CHECK(wr(A_STATUS, 0x7FF) == OKAY, "clear");
+    for (i = 0; i < 13; i++) {
+        r = group_record(i % 12, LD_GAIN | (i == 12 ? LAST_GROUP : 0), 0, 400);
+        scenario(i, &r);
+    }
+    CHECK(wr(A_BANK0_ARM, 13) == OKAY, "arm 13 records");
+    CHECK(wr(A_PLAY_CTRL, 1) == OKAY, "start");
+    run_to(clk + HCE_WINDOW_STOP + 1);
+    CHECK(rd_bit(A_STATUS, HCE_ST_PROG_ERR) == 1, "PROG_ERR for the long group");
+    CHECK(rd_bit(A_STATUS, HCE_ST_BANK0_FREE) == 1, "bank 0 returned");
+    CHECK(rd_bit(A_SEQ_STATE, 2) == 0, "stopped");
+
+    /* Stop drops a group outside the lead and frees both banks */
+    CHECK(wr(A_STATUS, 0x7FF) == OKAY, "clear");
+    r = group_record(0, LD_DELAY | LAST_GROUP, 30 * ONE_SAMPLE, 2000);
+    scenario(0, &r);
+    CHECK(wr(A_BANK0_ARM, 1) == OKAY && wr(A_BANK1_ARM, 1) == OKAY, "arm both");
+    CHECK(wr(A_PLAY_CTRL, 1) == OKAY, "start");
+    s0 = 4 * clk;
+    run_to(clk + 10);
+    CHECK(wr(A_PLAY_CTRL, 4) == OKAY, "stop");
+    run_out(s0 + 2100);
+    run_to(clk + 10);
+    CHECK(near16(cap_i[0][s0 + 2050], x_sample(0, s0 + 2050 - 7, 0)), "dropped group not applied");
+    CHECK(rd_bit(A_STATUS, HCE_ST_BANK0_FREE) == 1 && rd_bit(A_STATUS, HCE_ST_BANK1_FREE) == 1, "stop frees");
+    CHECK(rd_bit(A_STATUS, HCE_ST_COMMIT) == 0, "no COMMIT");
+
+    /* Arm for trigger */
+    CHECK(wr(A_BANK0_ARM, 1) == OKAY, "arm bank 0");
+    CHECK(wr(A_PLAY_CTRL, 2) == OKAY, "arm for trigger");
+    CHECK(rd_bit(A_SEQ_STATE, 1) == 1 && rd_bit(A_SEQ_STATE, 2) == 0, "armed");
+    run_to(clk + 50);
+    hce_model_trigger(clk);
+    s0 = 4 * clk;
+    run_to(clk + HCE_WINDOW_TRIGGER + 1);
+    CHECK(rd_value(A_START_LO) == (uint32_t)s0, "S0 is the trigger time");
+    CHECK(rd_bit(A_SEQ_STATE, 2) == 1, "running after the trigger");
+    run_out(s0 + 2100);
+    CHECK(near16(cap_i[0][s0 + 2050], x_sample(0, s0 + 2050 - 30, 0)), "group at S0 + offset");
+    CHECK(near16(cap_i[0][s0 + 1990], x_sample(0, s0 + 1990 - 7, 0)), "old delay before");
+}
+
+/* ----------------------------------------------------------------------------
+ * Write response tracking and undecided write outcomes
+ * ---------------------------------------------------------------------------- */
+static void test_responses(void)
+{
+    uint64_t time;
+    int64_t k, commit_clock;
+
+    test_name = "responses";
+    start(HCE_MODEL_DUPLEX);
+    hce_model_set_bresp_tracking(1);
+    run_to(10);
+
+    CHECK(commit(0, 1) == SLVERR, "late commit");
+    k = clk;
+    hce_model_bresp(k - 1);
+    hce_model_bresp(k - 1);
+    CHECK(rd_bit(A_STATUS, HCE_ST_LATE) == -1, "LATE undecided before the response");
+    run_to(k + 3);
+    hce_model_bresp(k + 3);
+    CHECK(rd_bit(A_STATUS, HCE_ST_LATE) == 1, "LATE decided after the response");
+    hce_model_bresp(clk);
+    hce_model_set_bresp_tracking(0);
+
+    /* A second commit while the first is taking effect */
+    time = next_ctrl_lead();
+    CHECK(commit(time, 0) == OKAY && hce_model_write_decided(), "first commit");
+    commit_clock = (int64_t)time / 4;
+    run_to(commit_clock - 6);
+    CHECK(commit(next_ctrl_lead(), 0) == SLVERR && hce_model_write_decided(), "busy before the commit clock");
+    run_to(commit_clock - 1);
+    CHECK(commit(next_ctrl_lead(), 0) == OKAY && !hce_model_write_decided(),
+          "inside the window the model takes the commit as done");
+}
+
+/* ----------------------------------------------------------------------------
+ * Long run through the rings
+ * ---------------------------------------------------------------------------- */
+static void test_long_run(void)
+{
+    struct rec r;
+    uint64_t time;
+    int64_t s;
+    int bad = 0;
+
+    test_name = "long run";
+    start(HCE_MODEL_DUPLEX);
+    run_to(10);
+    r = tap_record(LD_ALL | ENABLE, 8191 * ONE_SAMPLE, 0, UNITY);
+    stage(0, &r);
+    time = next_ctrl_lead();
+    CHECK(commit(time, 1) == OKAY, "longest delay");
+    run_out(60000);
+    for (s = (int64_t)time; s < 60000; s++)
+        if (!near16(cap_i[0][s], x_sample(0, s - 8191, 0)))
+            bad++;
+    CHECK(bad == 0, "%d samples off at delay 8191", bad);
+    CHECK(dac_errors == 0, "every DAC call answered");
+}
+
+int main(void)
+{
+    test_constants();
+    test_tables();
+    test_flag_rules();
+    test_registers();
+    test_integer_delay();
+    test_fraction();
+    test_disabled();
+    test_commit_rules();
+    test_saturation();
+    test_saturation_negative();
+    test_saturation_edge();
+    test_gain_ramp();
+    test_gain_wrap();
+    test_rotation();
+    test_clamp();
+    test_continuity();
+    test_settings();
+    test_trigger_irq();
+    test_array();
+    test_playback_interim();
+    test_playback();
+    test_playback_late();
+    test_playback_banks();
+    test_responses();
+    test_long_run();
+
+    printf("%d passed, %d failed\n", passed, failed);
+    return failed ? 1 : 0;
+}
