@@ -1,0 +1,136 @@
+// ============================================================================
+// hce_farrow_lane.v  One interpolated lane, I and Q
+// ============================================================================
+
+module hce_farrow_lane (
+    clk,
+    block,
+    block_prev,
+    sel,
+    offset,
+    mu,
+    y
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hce_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+  `include "hce_farrow_coef.vh"
+
+  // ==========================================================================
+  // Sizes and stages
+  // ==========================================================================
+  // verilog_format: off
+  localparam PAIR_BUS = (FARROW_TAPS / 2) * FARROW_PREADD_WIDTH;
+  localparam B_BUS    = (FARROW_ORDER + 1) * FARROW_B_WIDTH;
+  localparam U_WIDTH  = FARROW_FRAC_WIDTH;
+  localparam STAGE_B  = 4;
+  localparam STAGE_Y  = STAGE_B + 2 * FARROW_ORDER;
+  localparam PAD      = HCE_LAT_FARROW - STAGE_Y;
+  localparam ELEMENT  = 2 * HCE_INTERP_WIDTH;
+  // verilog_format: on
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+  input wire clk;
+  input wire [HCE_BLOCK_WIDTH-1:0] block;
+  input wire [HCE_BLOCK_WIDTH-1:0] block_prev;
+  input wire sel;
+  input wire [HCE_OFFSET_SEL_WIDTH-1:0] offset;
+  input wire [U_WIDTH-1:0] mu;
+  output wire [ELEMENT-1:0] y;
+
+  // ==========================================================================
+  // Window and pair sums, stages 1 and 2
+  // ==========================================================================
+  wire [PAIR_BUS-1:0] sum_i_s2;
+  wire [PAIR_BUS-1:0] diff_i_s2;
+  wire [PAIR_BUS-1:0] sum_q_s2;
+  wire [PAIR_BUS-1:0] diff_q_s2;
+
+  hce_farrow_window u_window (
+      .clk       (clk),
+      .block     (block),
+      .block_prev(block_prev),
+      .sel       (sel),
+      .offset    (offset),
+      .sum_i_s2  (sum_i_s2),
+      .diff_i_s2 (diff_i_s2),
+      .sum_q_s2  (sum_q_s2),
+      .diff_q_s2 (diff_q_s2)
+  );
+
+  // ==========================================================================
+  // Centered fraction, one copy for I and Q
+  // ==========================================================================
+  // u = mu - 32768 as a signed value is mu with its top bit inverted
+  reg     [             U_WIDTH-1:0] u_q     [1:STAGE_Y-2];
+  wire    [FARROW_ORDER*U_WIDTH-1:0] u_steps;
+  integer                            stage;
+
+  always @(posedge clk) begin
+    u_q[1] <= {~mu[U_WIDTH-1], mu[U_WIDTH-2:0]};
+    for (stage = 2; stage <= STAGE_Y - 2; stage = stage + 1) u_q[stage] <= u_q[stage-1];
+  end
+
+  genvar step;
+  generate
+    for (step = 0; step < FARROW_ORDER; step = step + 1) begin : g_u
+      assign u_steps[step*U_WIDTH+:U_WIDTH] = u_q[STAGE_B+2*step];
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Subfilters, stages 3 and 4
+  // ==========================================================================
+  wire [B_BUS-1:0] b_i_s4;
+  wire [B_BUS-1:0] b_q_s4;
+
+  hce_farrow_subfilter u_subfilter_i (
+      .clk    (clk),
+      .sum_s2 (sum_i_s2),
+      .diff_s2(diff_i_s2),
+      .b_s4   (b_i_s4)
+  );
+
+  hce_farrow_subfilter u_subfilter_q (
+      .clk    (clk),
+      .sum_s2 (sum_q_s2),
+      .diff_s2(diff_q_s2),
+      .b_s4   (b_q_s4)
+  );
+
+  // ==========================================================================
+  // Horner, stages 5 to STAGE_Y
+  // ==========================================================================
+  wire [HCE_INTERP_WIDTH-1:0] y_i;
+  wire [HCE_INTERP_WIDTH-1:0] y_q;
+
+  hce_farrow_horner u_horner_i (
+      .clk    (clk),
+      .b_s4   (b_i_s4),
+      .u_steps(u_steps),
+      .y      (y_i)
+  );
+
+  hce_farrow_horner u_horner_q (
+      .clk    (clk),
+      .b_s4   (b_q_s4),
+      .u_steps(u_steps),
+      .y      (y_q)
+  );
+
+  // ==========================================================================
+  // Alignment to the pipeline budget
+  // ==========================================================================
+  hce_farrow_delay #(
+      .WIDTH(ELEMENT),
+      .DEPTH(PAD)
+  ) u_pad (
+      .clk     (clk),
+      .data_in ({y_q, y_i}),
+      .data_out(y)
+  );
+
+endmodule
