@@ -443,7 +443,7 @@ Offset   Name          Access  Reset  Fields
 0x020C   SEQ_STATE     RO      0      [0] commit pending, [1] playback
                                       armed, [2] playback running,
                                       [4], [5] bank 0, 1 owned by the
-                                      sequencer, [6], [7] bank 0, 1 armed
+                                      sequencer
 0x0300   PLAY_CTRL     WT      0      [0] start, [1] arm for trigger,
                                       [2] stop
 0x0304   BANK0_ARM     WT      0      [7:0] entry count, 1 to 128
@@ -559,7 +559,9 @@ Playback
 Playback starts with bank 0. A write of PLAY_CTRL bit 0 (start) accepted at
 clock k starts playback with start time S0 = 4k. A write of bit 1 arms
 playback, and it starts at the next trigger with S0 equal to the trigger time.
-START_LO and START_HI hold S0. A start or arm is refused with SLVERR and
+START_LO and START_HI hold S0. Where one write sets several PLAY_CTRL bits,
+stop is performed and the others are ignored, and start is performed ahead of
+arm. A start or arm is refused with SLVERR and
 PROG_ERR when playback is already armed or running or bank 0 is not armed,
 and with SLVERR and BUSY when a host commit is pending. Starting or arming
 clears the staging set.
@@ -595,9 +597,10 @@ BANKb_FREE is set. Then, in this order:
   4k + COMMIT_LEAD at most the completion sample, playback goes on.
 * Otherwise UNDERRUN is set and playback ends.
 
-When playback ends the taps keep running with their state. A group whose last
-record has LAST_SCENARIO set ends playback even in the middle of a bank, and
-the bank returns to the host.
+When playback ends, for any reason, the taps keep running with their state
+and both banks return to the host, with BANKb_FREE set for each bank that
+belonged to the sequencer. A group whose last record has LAST_SCENARIO set
+ends playback even in the middle of a bank.
 
 Stop
 ----

@@ -616,20 +616,13 @@ static uint32_t seq_state(int64_t clock, uint32_t *mask)
     value |= level_bit(&md->armed_level, clock, 1, mask);
     value |= level_bit(&md->running_level, clock, 2, mask);
 
-    /* A bank armed bit is checked only where "armed" cannot differ from
-     * "owned and waiting", the two readings the register table allows. */
     for (b = 0; b < 2; b++) {
-        uint64_t owned_mask, playing_mask;
+        uint64_t owned_mask;
         uint64_t owned = hce_level_value(&md->owned_level[b], clock, &owned_mask) & 1u;
-        uint64_t playing = hce_level_value(&md->playing_level[b], clock, &playing_mask) & 1u;
-        int armed_known = (owned_mask & 1u) && (!owned || ((playing_mask & 1u) && !playing));
 
         value |= (uint32_t)owned << (4 + b);
         if (!(owned_mask & 1u))
             *mask &= ~(1u << (4 + b));
-        value |= (uint32_t)(owned && !playing) << (6 + b);
-        if (!armed_known)
-            *mask &= ~(1u << (6 + b));
     }
     return value;
 }

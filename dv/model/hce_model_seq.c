@@ -60,6 +60,8 @@ static void bank_return(int bank, int64_t early, int64_t late)
 
 static void play_end(int64_t early, int64_t late)
 {
+    bank_return(0, early, late);
+    bank_return(1, early, late);
     seq()->state = HCE_PLAY_IDLE;
     hce_level_set(&hce_md->running_level, early, late, 0);
     hce_level_set(&hce_md->armed_level, early, late, 0);

@@ -1363,8 +1363,8 @@ static void test_playback(void)
     CHECK(wr(A_SCEN + 0x40 * 5, 1) == SLVERR, "write to an owned bank");
     CHECK(wr(A_SCEN + 0x40 * 130, 1) == OKAY, "write to bank 1");
     resp = rd(A_SEQ_STATE, &data, &mask);
-    CHECK(resp == OKAY && data == 0x50 && mask == 0xFFFFFFFFu,
-          "bank 0 owned and armed (%02x/%08x)", data, mask);
+    CHECK(resp == OKAY && data == 0x10 && mask == 0xFFFFFFFFu,
+          "bank 0 owned (%02x/%08x)", data, mask);
     CHECK(rd(A_SCEN + 0x40 * 0 + 4 * 14, &data, &mask) == OKAY && data == 256 && mask == 0xFFFFFFFFu,
           "RAM read back");
     CHECK(rd(A_SCEN + 0x40 * 200, &data, &mask) == OKAY && mask == 0, "unwritten RAM undecided");

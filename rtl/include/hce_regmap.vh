@@ -64,8 +64,6 @@ localparam HCE_SEQ_ARMED         = 1;
 localparam HCE_SEQ_RUNNING       = 2;
 localparam HCE_SEQ_BANK0_SEQ     = 4;
 localparam HCE_SEQ_BANK1_SEQ     = 5;
-localparam HCE_SEQ_BANK0_ARMED   = 6;
-localparam HCE_SEQ_BANK1_ARMED   = 7;
 
 // ----------------------------------------------------------------------------
 // Per output, base + 0x40 * output
