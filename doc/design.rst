@@ -229,6 +229,19 @@ at E(k + 8). It owns the saturation counters, cleared by ``regs_sat_clear``,
 and pulses ``comb_sat_ev`` on any saturation. It holds its outputs at zero
 until E(HCE_LATENCY) with a reset counter.
 
+hce_noise
+---------
+
+hce_noise serves one output (parameter ``OUTPUT_INDEX``). It takes
+``regs_noise_level``, ``regs_noise_reseed`` and ``regs_seed`` from hce_regs
+and registers ``noise_i`` and ``noise_q`` (lane k at ``[24k +: 24]``) for
+output clock m at E(m + 35). Each lane of the LCG is a ring of 4 registers
+that leaps 32 values a clock, and each lane of the MRG a ring of 8 registers
+that computes a block of 8 values from the block 8 clocks earlier, so no loop
+holds more than one constant multiply and a short add tree. A restart fills
+the rings from the seed through two serial step engines, which is why a
+reseed takes effect about 495 clocks after it is written.
+
 hce_ram_1r1w
 ------------
 

@@ -293,8 +293,8 @@ two's complement format the DAC code is z, and in offset binary it is
 Noise
 -----
 
-The noise sample nu of each output is zero when its NOISE_LEVEL is zero. The
-noise source is not built in this release, so nu is zero for every setting.
+The noise sample nu of each output is defined in section 11. It is zero when
+the output's NOISE_LEVEL is zero.
 
 Registers
 =========
@@ -424,8 +424,8 @@ of that edge may be counted before or after the clear, and the order is free.
 
 The noise standard deviation is ``mantissa * 2^(exponent - 12)`` DAC LSB rms.
 A nonzero value below 2.0 is refused with SLVERR and PROG_ERR. The seed
-registers, their reset values and the reseed action are defined with the
-noise source.
+registers, their reset values and the reseed action are defined in section
+11.
 
 Staging tap set and commits
 ---------------------------
@@ -649,3 +649,193 @@ count restarts at E(0). The input history restarts, so every sample before
 the first word taken after reset reads as zero. The scenario RAM keeps no
 defined contents. An AXI transfer in progress when reset is asserted is
 abandoned, and no AXI channel accepts a transfer until E(0).
+
+Noise source
+============
+
+Design
+------
+
+Each output has its own noise source. It draws one 64-bit uniform value
+Z(n) per noise sample from a combined generator, turns it into the magnitude
+and sign of a unit Gaussian value by an inverse distribution function, and
+scales the magnitude by the standard deviation programmed in NOISE_LEVEL. The
+result is the noise sample nu added by the combiner (24-bit signed, scale
+2^-8 DAC LSB). Eight values are used per clock, I and Q of the four lanes.
+
+The combined generator follows the combined multiple recursive generator of
+*Hardware Accelerated Scalable Parallel Random Number Generators*, section
+3.1.3. A 64-bit linear congruential generator with prime addend is added to
+an order-5 multiple recursive generator with prime modulus. The sequence is
+defined here value by value. How the hardware computes several values per
+clock does not change it.
+
+The arithmetic below is exact integer arithmetic. ``rnd(a, k)`` is the
+rounding defined in section 4,
+``floor`` rounds towards minus infinity, and ``x[i:j]`` are bits i down to j
+of a non-negative integer x.
+
+Uniform sequence
+----------------
+
+The sequence Z(n), n = 0, 1, 2 and so on, is formed from two recurrences:
+
+* ``X(n) = (a * X(n-1) + c) mod 2^64``,
+* ``Y(n) = (a1 * Y(n-1) + a5 * Y(n-5)) mod p`` with ``p = 2^31 - 1``,
+* ``Z(n) = (X(n) + Y(n) * 2^32) mod 2^64``.
+
+The state after seeding is X(-1) and Y(-1) to Y(-5), as given under Seeds,
+so Z(0) is formed from the first values after one step of each recurrence.
+
+The constants are listed in the following table.
+
+========  ===========================  ======================  ============
+Constant  Decimal                      Hexadecimal             Used by
+========  ===========================  ======================  ============
+a         2,862,933,555,777,941,757    0x27BB2EE687B0B0FD      both outputs
+c         11,400,714,819,323,198,549   0x9E3779B97F4A7C55      output 0
+c         7,046,029,254,386,353,139    0x61C8864680B583F3      output 1
+a1        107,374,182                  0x06666666              both outputs
+a5        104,480                      0x00019820              both outputs
+p         2,147,483,647                0x7FFFFFFF              both outputs
+========  ===========================  ======================  ============
+
+Both addends are odd primes and a = 1 mod 4, so X has the full period 2^64
+for every seed. The polynomial ``x^5 - a1 x^4 - a5`` is primitive modulo p,
+so Y has the period p^5 - 1 for every state other than all zero. The pair of
+states repeats after 2^63 (p^5 - 1) values, about 2^218.
+
+Only bits 63 to 32 of Z(n) depend on Y. Bits 31 to 0 are the low half of the
+linear congruential generator, in which bit i has the period 2^(i+1).
+
+Seeds
+-----
+
+The four seed registers of an output hold the 128-bit seed
+``S = SEED3 * 2^96 + SEED2 * 2^64 + SEED1 * 2^32 + SEED0``. A restart (see
+Timing) sets the state from S as listed in the following table.
+
+=========  ==========================================================
+State      Value
+=========  ==========================================================
+X(-1)      ``S[63:0]``, that is SEED1 in the high and SEED0 in the low
+           word
+Y(-1)      ``S[94:64] mod p``
+Y(-2)      ``S[126:96] mod p``
+Y(-3)      ``2 * S[127] + S[95]``
+Y(-4)      0
+Y(-5)      1
+=========  ==========================================================
+
+A field of 31 ones therefore gives zero. Y(-5) is always 1, so the state of
+Y is never all zero and no seed is refused.
+
+The reset values of the seed registers are listed in the following table.
+They are the first 256 bits of the fraction of pi in hexadecimal.
+
+========  ==========  ==========
+Register  Output 0    Output 1
+========  ==========  ==========
+SEED0     0x243F6A88  0xA4093822
+SEED1     0x85A308D3  0x299F31D0
+SEED2     0x13198A2E  0x082EFA98
+SEED3     0x03707344  0xEC4E6C89
+========  ==========  ==========
+
+Gaussian transform
+------------------
+
+Noise value n is formed from ``Z = Z(n)`` as follows.
+
+#. The sign is ``s = Z[63]`` and the uniform part is ``U = Z[62:0]``.
+#. ``L`` is the number of leading zeros of U as a 63-bit word, 0 to 63, and
+   63 when U is zero.
+#. ``F = (U * 2^(L+1)) mod 2^63`` holds the bits below the leading one,
+   aligned to the top of a 63-bit word.
+#. The segment is ``g = F[62:60]``, the position is ``t = F[59:45]`` and
+   ``tt = 2 * t + 1``.
+#. Entry ``A = 8 * L + g`` of the table gives the coefficients C0 (unsigned
+   24 bits), C1 (signed 16 bits) and C2 (signed 12 bits).
+#. ``h = floor(C2 * tt / 2^16)``, then ``r = C1 + h``, then
+   ``y = C0 + floor(r * tt / 2^14)``.
+#. The magnitude is ``G = floor(y / 2^4)``, 0 to 2^20 - 1, scale 2^-16.
+
+The table has 512 entries. With ``u = U / 2^64``, entry A covers u from
+``2^-(L+2) * (1 + g / 8)`` to ``2^-(L+2) * (1 + (g + 1) / 8)``, and its
+polynomial approximates ``2^16 * Q^-1(u)`` at the centre of each position,
+``u = 2^-(L+2) * (1 + (g + tt / 2^16) / 8)``. Q^-1 is the inverse of the upper
+tail probability of the unit normal distribution, so ``P(|g| >= x) = 2 Q(x)``
+for ``|g| = G / 2^16``. C0 includes the rounding constant 8. The table
+is generated by ``rtl/gen/hce_noise_gen.py``, which writes
+``rtl/include/hce_noise_table.vh`` for the hardware and
+``dv/model/hce_noise_table.h`` for models. These files define the table.
+
+For every U with L at most 44 (magnitudes up to 7.6), G differs from
+``2^16 * Q^-1(u)`` at the centre of its position by at most 1.2, and y is
+never negative. The largest
+magnitude is G = 600,001 (9.16) for U = 0.
+
+Scaling
+-------
+
+The noise sample of value n is formed from G and s with the mantissa
+``M = NOISE_LEVEL[15:0]`` and the exponent ``E = NOISE_LEVEL[19:16]`` in effect
+for its output clock (see Timing):
+
+* ``v = rnd(G * M, 20 - E)``,
+* ``w = min(v, 2^23 - 1)``,
+* ``nu = -w`` when s is 1, and ``nu = w`` when s is 0.
+
+This gives a standard deviation of ``M * 2^(E - 12)`` DAC LSB, as defined for
+NOISE_LEVEL, and nu never takes the value -2^23. A level of zero gives
+nu = 0 for every value. The rounding of the combiner to the DAC code adds
+1/12 LSB^2 to the delivered power, which stays within 0.1 dB of the
+programmed power for every level of 2.0 and above.
+
+Timing
+------
+
+Samples of an output clock
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each sequence has a start output clock m0. In output clock m >= m0, lane k
+(k = 0 to 3) uses the noise value of index ``8 * (m - m0) + 2 * k`` for I and
+``8 * (m - m0) + 2 * k + 1`` for Q. The combiner takes these samples with the
+word of output clock m, and the DAC word carrying them is launched at
+E(m + 41).
+
+Reset and reseed
+~~~~~~~~~~~~~~~~
+
+Reset starts a sequence from the seed reset values with m0 = 492, and every
+output clock before it has nu = 0. This is the same as a reseed accepted at
+clock k = -3.
+
+A write of one to NOISE_CTRL bit 0 accepted at clock k is a reseed. It
+restarts the sequence from the seed registers as they are after every write
+accepted before clock k, with ``m0 = k + 495``. Output clocks before m0 keep
+the previous sequence, so the noise has no gap. A reseed accepted at clock k'
+with ``k < k' <= k + 513`` cancels the reseed at k, and only the later one
+takes effect. A write to the seed registers without a reseed changes nothing.
+
+Level changes
+~~~~~~~~~~~~~
+
+A write to NOISE_LEVEL accepted at clock k applies to every output clock
+``m >= k - 27``, which is every DAC word launched at E(k + 14) and later. All
+eight samples of an output clock use one level.
+
+The timing rules are summarized in the following table.
+
+==========================================  ===================================
+Event                                       Effect
+==========================================  ===================================
+Reset                                       nu = 0 before output clock 492,
+                                            sequence from the reset seed from
+                                            output clock 492
+Reseed accepted at clock k                  New sequence from output clock
+                                            k + 495
+Reseed at k' after a reseed at k,           The reseed at k is cancelled
+k < k' <= k + 513
+NOISE_LEVEL write accepted at clock k       Output clocks k - 27 and later
+==========================================  ===================================
