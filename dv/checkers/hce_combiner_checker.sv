@@ -69,8 +69,16 @@ module hce_combiner_checker (
   // ---------------------------------------------------------------------------
   // Zero output until E(L)
   // ---------------------------------------------------------------------------
+  // The first edge is not judged. With a random start state a reset net that
+  // starts low never falls, so the flops keep their start values until then.
+  logic judged = 1'b0;
+
+  always @(posedge clk) begin
+    judged <= 1'b1;
+  end
+
   a_dac_zero_in_reset :
-  assert property (@(posedge clk) !rst_n |-> (dac_i == '0) && (dac_q == '0) && !comb_sat_ev);
+  assert property (@(posedge clk) judged && !rst_n |-> (dac_i == '0) && (dac_q == '0) && !comb_sat_ev);
 
   a_dac_zero_until_latency :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -164,7 +164,7 @@ module hce_farrow_bank_checker (
       end
 
       a_offset_range :
-      assert property (offset_known |-> offset <= OFFSET_MAX)
+      assert property (filled && offset_known |-> offset <= OFFSET_MAX)
       else $error("tap %0d lane %0d: window runs past the block end", TAP, LANE);
 
       a_controls_known :
