@@ -1,0 +1,165 @@
+#!/usr/bin/env python3
+# ============================================================================
+# draw.py  Draw one-line RTL faults into the mutant table
+# ============================================================================
+"""Draws mutant lines with shuf and appends them to dv/mutants/mutants.tsv.
+
+Usage: draw.py --count N --seed S UNIT=TEST [UNIT=TEST ...]
+
+UNIT is the file stem of an RTL unit (hce_regs covers rtl/hce_regs*.v) and
+TEST the make target that must kill its mutants. Half of the lines are drawn
+from control logic and half from datapath logic. Rows already in the table
+are kept, and their lines are never drawn again.
+"""
+
+import argparse
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+HEADER = "id\tfile\tline\tclass\toperator\told\tnew\ttest\n"
+
+# ----------------------------------------------------------------------------
+# Fault operators, tried in this order on a drawn line
+# ----------------------------------------------------------------------------
+OPERATORS = [
+    ("eq_to_ne", r"==", "!="),
+    ("ne_to_eq", r"!=", "=="),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("ge_to_gt", r">=", ">"),
+    ("gt_to_ge", r"(?<![->])>(?![>=])", ">="),
+    ("lt_to_le", r"(?<![<])<(?![<=])", "<="),
+    ("plus_to_minus", r"(?<![+])\+(?![+:])", "-"),
+    ("minus_to_plus", r"(?<![-])-(?![-:>])", "+"),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("drop_not", r"!(?!=)", ""),
+    ("drop_invert", r"~(?![&|^])", ""),
+    ("bitand_to_bitor", r"(?<![&])&(?![&])", "|"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|valid|ready|en|enable|state|sel|apply|commit|ack|req|"
+    r"pending|busy|late|clear|load|mask|we|wr_en|rd_en|flag|count)\w*", re.I)
+SKIP = re.compile(r"^\s*(//|input|output|inout|wire|reg|localparam|parameter|"
+                  r"module|endmodule|`|\*|/\*|integer|genvar|end\b|else\s*$|for\b)")
+# Generate blocks and replication counts are left alone
+SKIP_ANYWHERE = re.compile(r"begin\s*:|\{\s*\(?[\w\s*+-]+\)?\s*\{")
+
+
+def code_part(line):
+    return line.split("//", 1)[0]
+
+
+def masked(text):
+    """Blanks bit selects and replication counts, whose arithmetic only
+    moves a slice and rarely elaborates once changed."""
+    out = []
+    depth = 0
+    for char in text:
+        if char == "[":
+            depth += 1
+        if depth:
+            out.append("\0")
+        else:
+            out.append(char)
+        if char == "]" and depth:
+            depth -= 1
+    return "".join(out)
+
+
+def find(pattern, text):
+    return re.search(pattern, masked(text))
+
+
+def substitute(pattern, new, text):
+    match = find(pattern, text)
+    return text[:match.start()] + new + text[match.end():]
+
+
+def candidates(path):
+    rows = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        code = code_part(line)
+        if not code.strip() or SKIP.match(code) or SKIP_ANYWHERE.search(code):
+            continue
+        # Nonblocking assignments use <=, so the operator search starts
+        # after it to keep the assignment itself intact.
+        target = code.split("<=", 1)[1] if "<=" in code else code
+        for name, pattern, new in OPERATORS:
+            if find(pattern, target):
+                kind = "control" if CONTROL_WORDS.search(code) else "data"
+                rows.append((number, kind, name, pattern, new))
+                break
+    return rows
+
+
+def shuffled(items, seed):
+    source = subprocess.run(
+        ["bash", "-c", f"yes {seed} | head -c 65536"],
+        check=True, capture_output=True).stdout
+    source_file = ROOT / "build" / "mutants" / "shuf.seed"
+    source_file.parent.mkdir(parents=True, exist_ok=True)
+    source_file.write_bytes(source)
+    text = "\n".join(items) + "\n"
+    out = subprocess.run(["shuf", f"--random-source={source_file}"],
+                         input=text, text=True, check=True,
+                         capture_output=True).stdout
+    return [line for line in out.splitlines() if line]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+
+    tests = dict(item.split("=", 1) for item in args.units)
+    existing = []
+    if TABLE.exists():
+        existing = TABLE.read_text().splitlines()[1:]
+    taken = {(row.split("\t")[1], row.split("\t")[2]) for row in existing}
+
+    pool = {"control": [], "data": []}
+    for unit, test in tests.items():
+        for path in sorted((ROOT / "rtl").glob(f"{unit}*.v")):
+            relative = str(path.relative_to(ROOT))
+            for number, kind, name, pattern, new in candidates(path):
+                if (relative, str(number)) in taken:
+                    continue
+                pool[kind].append(f"{relative}:{number}:{name}:{test}")
+
+    half = args.count // 2
+    picked = (shuffled(pool["control"], args.seed)[:half] +
+              shuffled(pool["data"], args.seed)[:args.count - half])
+
+    next_id = len(existing) + 1
+    rows = []
+    for item in picked:
+        relative, number, name, test = item.split(":")
+        pattern, new = next((p, n) for o, p, n in OPERATORS if o == name)
+        line = (ROOT / relative).read_text().splitlines()[int(number) - 1]
+        code = code_part(line)
+        head, tail = (code.split("<=", 1) if "<=" in code else ("", code))
+        mutated_tail = substitute(pattern, new, tail)
+        mutated = (head + "<=" + mutated_tail) if "<=" in code else mutated_tail
+        kind = "control" if CONTROL_WORDS.search(code) else "data"
+        rows.append(f"M{next_id:02d}\t{relative}\t{number}\t{kind}\t{name}\t"
+                    f"{code.strip()}\t{mutated.strip()}\t{test}\n")
+        next_id += 1
+
+    if not TABLE.exists():
+        TABLE.write_text(HEADER)
+    with TABLE.open("a") as table:
+        table.writelines(rows)
+    print(f"added {len(rows)} rows to {TABLE.relative_to(ROOT)}")
+    return 0 if len(rows) == args.count else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

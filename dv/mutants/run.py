@@ -1,0 +1,123 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py  Apply each mutant to a copy and run its test
+# ============================================================================
+"""Runs the rows of dv/mutants/mutants.tsv whose test is in the CI list.
+
+Usage: run.py [--jobs N] [--list dv/mutants/ci_tests.txt]
+
+Each mutant is applied to a copy of the repository under build/mutants/. A
+mutant that does not elaborate is reported as not built, which is not a kill.
+A mutant is killed only when its test fails in simulation (a mismatch, an
+assertion or the testbench's cycle watchdog). A wall-clock time-out is not a
+kill. Waived rows are listed in dv/mutants/waivers.tsv with their reason.
+The closing line counts killed mutants as passed and every other row as
+failed.
+"""
+
+import argparse
+import concurrent.futures
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+WORK = ROOT / "build" / "mutants"
+COPY_ITEMS = ["Makefile", "rtl", "dv", "tools", "lint"]
+WALL_LIMIT = 900
+
+
+def load_rows():
+    lines = TABLE.read_text().splitlines()
+    keys = lines[0].split("\t")
+    return [dict(zip(keys, line.split("\t"))) for line in lines[1:] if line]
+
+
+def load_waivers():
+    if not WAIVERS.exists():
+        return {}
+    rows = {}
+    for line in WAIVERS.read_text().splitlines()[1:]:
+        if line.strip():
+            ident, reason = line.split("\t", 1)
+            rows[ident] = reason
+    return rows
+
+
+def make_copy(row):
+    target = WORK / row["id"]
+    if target.exists():
+        shutil.rmtree(target)
+    target.mkdir(parents=True)
+    for item in COPY_ITEMS:
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, target / item)
+        elif source.exists():
+            shutil.copy2(source, target / item)
+    path = target / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].split("//", 1)[0].strip() != row["old"]:
+        return None
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return target
+
+
+def run_one(row):
+    target = make_copy(row)
+    if target is None:
+        return row["id"], "line gone", ""
+    log = target / "mutant.log"
+    elab = subprocess.run(["make", "-C", str(target), f"elab-{row['test']}"],
+                          capture_output=True, text=True)
+    if elab.returncode != 0:
+        log.write_text(elab.stdout + elab.stderr)
+        return row["id"], "not built", str(log.relative_to(ROOT))
+    try:
+        result = subprocess.run(["make", "-C", str(target), row["test"]],
+                                capture_output=True, text=True,
+                                timeout=WALL_LIMIT)
+    except subprocess.TimeoutExpired:
+        return row["id"], "time-out", ""
+    log.write_text(result.stdout + result.stderr)
+    verdict = "killed" if result.returncode != 0 else "survived"
+    return row["id"], verdict, str(log.relative_to(ROOT))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--list", default="dv/mutants/ci_tests.txt")
+    args = parser.parse_args()
+
+    enabled = set((ROOT / args.list).read_text().split())
+    rows = [row for row in load_rows() if row["test"] in enabled]
+    if not rows:
+        print("no mutant rows selected")
+        return 1
+    waivers = load_waivers()
+    WORK.mkdir(parents=True, exist_ok=True)
+
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for ident, verdict, log in pool.map(run_one, rows):
+            results[ident] = verdict
+            print(f"{ident}  {verdict:9s} {log}")
+
+    killed = sum(1 for v in results.values() if v == "killed")
+    waived = [i for i, v in results.items() if v == "survived" and i in waivers]
+    for ident in waived:
+        print(f"{ident}  waived: {waivers[ident]}")
+    failed = len(results) - killed - len(waived)
+    print(f"{killed + len(waived)} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
