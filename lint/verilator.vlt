@@ -1,0 +1,36 @@
+// ============================================================================
+// lint/verilator.vlt  Lint waivers of the Duplex build
+// ============================================================================
+
+`verilator_config
+
+// ----------------------------------------------------------------------------
+// Shared include files
+// ----------------------------------------------------------------------------
+// Every unit includes the whole set of block-wide localparams and reads only
+// the ones it needs. The tool files these warnings under the including file,
+// so the waiver goes by the HCE_ prefix that only the include files use.
+lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'HCE_*"
+
+// ----------------------------------------------------------------------------
+// Combiner
+// ----------------------------------------------------------------------------
+// The rounded sum is formed at full width and only the bits above the
+// rounding point are kept as the output value.
+lint_off -rule UNUSEDSIGNAL -file "*hce_comb_scale.v" -match "*'total'*"
+
+// ----------------------------------------------------------------------------
+// Reset synchronizer
+// ----------------------------------------------------------------------------
+// The second flop drives every asynchronous reset of the block and the first
+// flop feeds it as data, which is the intended two-flop structure.
+lint_off -rule SYNCASYNCNET -file "*hce_reset_sync.v"
+
+// ----------------------------------------------------------------------------
+// Duplex top
+// ----------------------------------------------------------------------------
+// The noise settings are read only by the noise source, which is not built
+// in this release.
+lint_off -rule UNUSEDSIGNAL -file "*hce_duplex_top.v" -match "*'regs_noise_level'*"
+lint_off -rule UNUSEDSIGNAL -file "*hce_duplex_top.v" -match "*'regs_noise_reseed'*"
+lint_off -rule UNUSEDSIGNAL -file "*hce_duplex_top.v" -match "*'regs_seed'*"

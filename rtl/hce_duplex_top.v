@@ -1,0 +1,341 @@
+// ============================================================================
+// hce_duplex_top.v  Duplex build top level
+// ============================================================================
+
+module hce_duplex_top (
+    clk,
+    rst_n,
+    s_axi_awaddr,
+    s_axi_awprot,
+    s_axi_awvalid,
+    s_axi_awready,
+    s_axi_wdata,
+    s_axi_wstrb,
+    s_axi_wvalid,
+    s_axi_wready,
+    s_axi_bresp,
+    s_axi_bvalid,
+    s_axi_bready,
+    s_axi_araddr,
+    s_axi_arprot,
+    s_axi_arvalid,
+    s_axi_arready,
+    s_axi_rdata,
+    s_axi_rresp,
+    s_axi_rvalid,
+    s_axi_rready,
+    trigger,
+    irq,
+    adc_a_i,
+    adc_a_q,
+    adc_b_i,
+    adc_b_q,
+    dac_a_i,
+    dac_a_q,
+    dac_b_i,
+    dac_b_q
+);
+
+  `include "hce_params.vh"
+  `include "hce_regmap.vh"
+  `include "hce_record.vh"
+
+  localparam ELEMENTS = HCE_TAPS * HCE_LANES;
+  localparam SAMPLE_ELEMENT = 2 * HCE_INTERP_WIDTH;
+  localparam COEF_ELEMENT = 2 * HCE_COEF_WIDTH;
+  localparam NOISE_LEVEL_WIDTH = 20;
+  localparam SEED_WIDTH = 128;
+  localparam NOISE_BUS_WIDTH = HCE_LANES * HCE_NOISE_WIDTH;
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  input wire [HCE_ADDR_WIDTH-1:0] s_axi_awaddr;
+  input wire [2:0] s_axi_awprot;
+  input wire s_axi_awvalid;
+  output wire s_axi_awready;
+  input wire [HCE_DATA_WIDTH-1:0] s_axi_wdata;
+  input wire [HCE_DATA_WIDTH/8-1:0] s_axi_wstrb;
+  input wire s_axi_wvalid;
+  output wire s_axi_wready;
+  output wire [1:0] s_axi_bresp;
+  output wire s_axi_bvalid;
+  input wire s_axi_bready;
+  input wire [HCE_ADDR_WIDTH-1:0] s_axi_araddr;
+  input wire [2:0] s_axi_arprot;
+  input wire s_axi_arvalid;
+  output wire s_axi_arready;
+  output wire [HCE_DATA_WIDTH-1:0] s_axi_rdata;
+  output wire [1:0] s_axi_rresp;
+  output wire s_axi_rvalid;
+  input wire s_axi_rready;
+  input wire trigger;
+  output wire irq;
+  input wire [HCE_ADC_BUS_WIDTH-1:0] adc_a_i;
+  input wire [HCE_ADC_BUS_WIDTH-1:0] adc_a_q;
+  input wire [HCE_ADC_BUS_WIDTH-1:0] adc_b_i;
+  input wire [HCE_ADC_BUS_WIDTH-1:0] adc_b_q;
+  output wire [HCE_DAC_BUS_WIDTH-1:0] dac_a_i;
+  output wire [HCE_DAC_BUS_WIDTH-1:0] dac_a_q;
+  output wire [HCE_DAC_BUS_WIDTH-1:0] dac_b_i;
+  output wire [HCE_DAC_BUS_WIDTH-1:0] dac_b_q;
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  wire rst_sync_n;
+
+  hce_reset_sync u_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Registers and sequencer
+  // ---------------------------------------------------------------------------
+  wire [HCE_COUNT_WIDTH-1:0] regs_count;
+  wire [HCE_OUTPUTS*HCE_ATT_WIDTH-1:0] regs_att;
+  wire [HCE_OUTPUTS-1:0] regs_format;
+  wire [HCE_OUTPUTS*NOISE_LEVEL_WIDTH-1:0] regs_noise_level;
+  wire [HCE_OUTPUTS-1:0] regs_noise_reseed;
+  wire [HCE_OUTPUTS*SEED_WIDTH-1:0] regs_seed;
+  wire [HCE_OUTPUTS-1:0] regs_sat_clear;
+  wire regs_trig;
+  wire [HCE_COUNT_WIDTH-1:0] regs_trig_time;
+
+  wire host_req;
+  wire host_we;
+  wire [HCE_ADDR_WIDTH-1:0] host_addr;
+  wire [HCE_DATA_WIDTH-1:0] host_wdata;
+  wire [HCE_COUNT_WIDTH-1:0] host_count;
+  wire host_ack;
+  wire [HCE_DATA_WIDTH-1:0] host_rdata;
+  wire host_err;
+
+  wire [HCE_TAPS*HCE_TF_WIDTH-1:0] seq_pend_fields;
+  wire [HCE_TAPS-1:0] seq_pend_mask;
+  wire seq_pend_valid;
+  wire seq_apply;
+  wire [HCE_LANE_BITS-1:0] seq_apply_lane;
+  wire seq_ev_late;
+  wire seq_ev_busy;
+  wire seq_ev_prog_err;
+  wire seq_ev_underrun;
+  wire seq_ev_commit;
+  wire seq_ev_bank0_free;
+  wire seq_ev_bank1_free;
+  wire seq_ev_play_end;
+
+  wire [HCE_TAPS-1:0] tc_clamp_ev;
+  wire [HCE_OUTPUTS-1:0] comb_sat_ev;
+  wire [HCE_OUTPUTS*HCE_SAT_COUNT_WIDTH-1:0] comb_sat_i;
+  wire [HCE_OUTPUTS*HCE_SAT_COUNT_WIDTH-1:0] comb_sat_q;
+
+  hce_regs #(
+      .BUILD(HCE_BUILD_DUPLEX)
+  ) u_regs (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .s_axi_awaddr     (s_axi_awaddr),
+      .s_axi_awprot     (s_axi_awprot),
+      .s_axi_awvalid    (s_axi_awvalid),
+      .s_axi_awready    (s_axi_awready),
+      .s_axi_wdata      (s_axi_wdata),
+      .s_axi_wstrb      (s_axi_wstrb),
+      .s_axi_wvalid     (s_axi_wvalid),
+      .s_axi_wready     (s_axi_wready),
+      .s_axi_bresp      (s_axi_bresp),
+      .s_axi_bvalid     (s_axi_bvalid),
+      .s_axi_bready     (s_axi_bready),
+      .s_axi_araddr     (s_axi_araddr),
+      .s_axi_arprot     (s_axi_arprot),
+      .s_axi_arvalid    (s_axi_arvalid),
+      .s_axi_arready    (s_axi_arready),
+      .s_axi_rdata      (s_axi_rdata),
+      .s_axi_rresp      (s_axi_rresp),
+      .s_axi_rvalid     (s_axi_rvalid),
+      .s_axi_rready     (s_axi_rready),
+      .trigger          (trigger),
+      .irq              (irq),
+      .regs_count       (regs_count),
+      .regs_att         (regs_att),
+      .regs_format      (regs_format),
+      .regs_noise_level (regs_noise_level),
+      .regs_noise_reseed(regs_noise_reseed),
+      .regs_seed        (regs_seed),
+      .regs_sat_clear   (regs_sat_clear),
+      .tc_clamp_ev      (tc_clamp_ev),
+      .comb_sat_ev      (comb_sat_ev),
+      .comb_sat_i       (comb_sat_i),
+      .comb_sat_q       (comb_sat_q),
+      .seq_ev_late      (seq_ev_late),
+      .seq_ev_busy      (seq_ev_busy),
+      .seq_ev_prog_err  (seq_ev_prog_err),
+      .seq_ev_underrun  (seq_ev_underrun),
+      .seq_ev_commit    (seq_ev_commit),
+      .seq_ev_bank0_free(seq_ev_bank0_free),
+      .seq_ev_bank1_free(seq_ev_bank1_free),
+      .seq_ev_play_end  (seq_ev_play_end),
+      .host_req         (host_req),
+      .host_we          (host_we),
+      .host_addr        (host_addr),
+      .host_wdata       (host_wdata),
+      .host_count       (host_count),
+      .host_ack         (host_ack),
+      .host_rdata       (host_rdata),
+      .host_err         (host_err),
+      .regs_trig        (regs_trig),
+      .regs_trig_time   (regs_trig_time)
+  );
+
+  hce_seq u_seq (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .regs_count       (regs_count),
+      .host_req         (host_req),
+      .host_we          (host_we),
+      .host_addr        (host_addr),
+      .host_wdata       (host_wdata),
+      .host_count       (host_count),
+      .host_ack         (host_ack),
+      .host_rdata       (host_rdata),
+      .host_err         (host_err),
+      .regs_trig        (regs_trig),
+      .regs_trig_time   (regs_trig_time),
+      .seq_pend_fields  (seq_pend_fields),
+      .seq_pend_mask    (seq_pend_mask),
+      .seq_pend_valid   (seq_pend_valid),
+      .seq_apply        (seq_apply),
+      .seq_apply_lane   (seq_apply_lane),
+      .seq_ev_late      (seq_ev_late),
+      .seq_ev_busy      (seq_ev_busy),
+      .seq_ev_prog_err  (seq_ev_prog_err),
+      .seq_ev_underrun  (seq_ev_underrun),
+      .seq_ev_commit    (seq_ev_commit),
+      .seq_ev_bank0_free(seq_ev_bank0_free),
+      .seq_ev_bank1_free(seq_ev_bank1_free),
+      .seq_ev_play_end  (seq_ev_play_end)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Tap controller, one tap set for both directions
+  // ---------------------------------------------------------------------------
+  wire [HCE_TAPS*HCE_ROW_ADDR_WIDTH-1:0] tc_row;
+  wire [ELEMENTS-1:0] tc_sel;
+  wire [ELEMENTS*HCE_OFFSET_SEL_WIDTH-1:0] tc_offset;
+  wire [ELEMENTS*HCE_MU_WIDTH-1:0] tc_mu;
+  wire [ELEMENTS*COEF_ELEMENT-1:0] tc_coef;
+
+  hce_tap_ctrl #(
+      .OUTPUTS(1)
+  ) u_tap_ctrl (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .seq_pend_fields(seq_pend_fields),
+      .seq_pend_mask  (seq_pend_mask),
+      .seq_pend_valid (seq_pend_valid),
+      .seq_apply      (seq_apply),
+      .seq_apply_lane (seq_apply_lane),
+      .tc_row         (tc_row),
+      .tc_sel         (tc_sel),
+      .tc_offset      (tc_offset),
+      .tc_mu          (tc_mu),
+      .tc_coef        (tc_coef),
+      .tc_clamp_ev    (tc_clamp_ev)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Output 0, A to B
+  // ---------------------------------------------------------------------------
+  wire [HCE_TAPS*HCE_BLOCK_WIDTH-1:0] mem_a_block;
+  wire [HCE_TAPS*HCE_BLOCK_WIDTH-1:0] mem_a_block_prev;
+  wire [ ELEMENTS*SAMPLE_ELEMENT-1:0] fb_0_y;
+
+  hce_delay_mem u_delay_mem_a (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .adc_i         (adc_a_i),
+      .adc_q         (adc_a_q),
+      .tc_row        (tc_row),
+      .mem_block     (mem_a_block),
+      .mem_block_prev(mem_a_block_prev)
+  );
+
+  hce_farrow_bank u_farrow_bank_0 (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .mem_block     (mem_a_block),
+      .mem_block_prev(mem_a_block_prev),
+      .tc_sel        (tc_sel),
+      .tc_offset     (tc_offset),
+      .tc_mu         (tc_mu),
+      .fb_y          (fb_0_y)
+  );
+
+  // The noise source is not built, so nu is zero for every setting
+  hce_combiner u_combiner_0 (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .fb_y          (fb_0_y),
+      .tc_coef       (tc_coef),
+      .noise_i       ({NOISE_BUS_WIDTH{1'b0}}),
+      .noise_q       ({NOISE_BUS_WIDTH{1'b0}}),
+      .regs_att      (regs_att[0*HCE_ATT_WIDTH+:HCE_ATT_WIDTH]),
+      .regs_format   (regs_format[0]),
+      .regs_sat_clear(regs_sat_clear[0]),
+      .dac_i         (dac_b_i),
+      .dac_q         (dac_b_q),
+      .comb_sat_ev   (comb_sat_ev[0]),
+      .comb_sat_i    (comb_sat_i[0*HCE_SAT_COUNT_WIDTH+:HCE_SAT_COUNT_WIDTH]),
+      .comb_sat_q    (comb_sat_q[0*HCE_SAT_COUNT_WIDTH+:HCE_SAT_COUNT_WIDTH])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Output 1, B to A
+  // ---------------------------------------------------------------------------
+  wire [HCE_TAPS*HCE_BLOCK_WIDTH-1:0] mem_b_block;
+  wire [HCE_TAPS*HCE_BLOCK_WIDTH-1:0] mem_b_block_prev;
+  wire [ ELEMENTS*SAMPLE_ELEMENT-1:0] fb_1_y;
+
+  hce_delay_mem u_delay_mem_b (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .adc_i         (adc_b_i),
+      .adc_q         (adc_b_q),
+      .tc_row        (tc_row),
+      .mem_block     (mem_b_block),
+      .mem_block_prev(mem_b_block_prev)
+  );
+
+  hce_farrow_bank u_farrow_bank_1 (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .mem_block     (mem_b_block),
+      .mem_block_prev(mem_b_block_prev),
+      .tc_sel        (tc_sel),
+      .tc_offset     (tc_offset),
+      .tc_mu         (tc_mu),
+      .fb_y          (fb_1_y)
+  );
+
+  hce_combiner u_combiner_1 (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .fb_y          (fb_1_y),
+      .tc_coef       (tc_coef),
+      .noise_i       ({NOISE_BUS_WIDTH{1'b0}}),
+      .noise_q       ({NOISE_BUS_WIDTH{1'b0}}),
+      .regs_att      (regs_att[1*HCE_ATT_WIDTH+:HCE_ATT_WIDTH]),
+      .regs_format   (regs_format[1]),
+      .regs_sat_clear(regs_sat_clear[1]),
+      .dac_i         (dac_a_i),
+      .dac_q         (dac_a_q),
+      .comb_sat_ev   (comb_sat_ev[1]),
+      .comb_sat_i    (comb_sat_i[1*HCE_SAT_COUNT_WIDTH+:HCE_SAT_COUNT_WIDTH]),
+      .comb_sat_q    (comb_sat_q[1*HCE_SAT_COUNT_WIDTH+:HCE_SAT_COUNT_WIDTH])
+  );
+
+endmodule
