@@ -1,0 +1,187 @@
+// ============================================================================
+// hce_top_checker.sv  Assertions at the duplex top ports
+// ============================================================================
+
+module hce_top_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [14:0] s_axi_awaddr,
+    input logic        s_axi_awvalid,
+    input logic        s_axi_awready,
+    input logic [31:0] s_axi_wdata,
+    input logic [3:0]  s_axi_wstrb,
+    input logic        s_axi_wvalid,
+    input logic        s_axi_wready,
+    input logic [1:0]  s_axi_bresp,
+    input logic        s_axi_bvalid,
+    input logic        s_axi_bready,
+    input logic [14:0] s_axi_araddr,
+    input logic        s_axi_arvalid,
+    input logic        s_axi_arready,
+    input logic [31:0] s_axi_rdata,
+    input logic [1:0]  s_axi_rresp,
+    input logic        s_axi_rvalid,
+    input logic        s_axi_rready,
+    input logic        irq,
+    input logic [63:0] dac_a_i,
+    input logic [63:0] dac_a_q,
+    input logic [63:0] dac_b_i,
+    input logic [63:0] dac_b_q
+);
+
+  `include "hce_params.vh"
+
+  localparam int CountLimit = HCE_LATENCY + 3;
+
+  // --------------------------------------------------------------------------
+  // Clocks since rst_n rose
+  // --------------------------------------------------------------------------
+  // Sampled at E(x) the count is x + 2, so below 2 the block is still out of
+  // service and up to HCE_LATENCY + 2 the DAC words were launched before E(L).
+  logic [7:0] since_release;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_release <= '0;
+    end else if (since_release < 8'(CountLimit)) begin
+      since_release <= since_release + 8'd1;
+    end
+  end
+
+  // The first edge after time zero is not judged. With a random start
+  // state an internal reset net that starts low never falls in simulation,
+  // so its flops keep their start values until that edge.
+  logic powered = 1'b0;
+
+  always_ff @(posedge clk) begin
+    powered <= 1'b1;
+  end
+
+  logic in_service;
+  logic dac_launched;
+
+  assign in_service = rst_n && since_release >= 8'd2;
+  assign dac_launched = rst_n && since_release > 8'(HCE_LATENCY + 2);
+
+  // --------------------------------------------------------------------------
+  // Outstanding transfers
+  // --------------------------------------------------------------------------
+  logic [15:0] address_count;
+  logic [15:0] data_count;
+  logic [15:0] response_count;
+  logic [15:0] read_count;
+  logic [15:0] read_data_count;
+  logic        write_waiting;
+  logic        read_waiting;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      address_count <= '0;
+      data_count <= '0;
+      response_count <= '0;
+      read_count <= '0;
+      read_data_count <= '0;
+    end else begin
+      if (s_axi_awvalid && s_axi_awready)
+        address_count <= address_count + 16'd1;
+      if (s_axi_wvalid && s_axi_wready)
+        data_count <= data_count + 16'd1;
+      if (s_axi_bvalid && s_axi_bready)
+        response_count <= response_count + 16'd1;
+      if (s_axi_arvalid && s_axi_arready)
+        read_count <= read_count + 16'd1;
+      if (s_axi_rvalid && s_axi_rready)
+        read_data_count <= read_data_count + 16'd1;
+    end
+  end
+
+  assign write_waiting = address_count != response_count && data_count != response_count;
+  assign read_waiting = read_count != read_data_count;
+
+  // Address of the read in flight. The scenario RAM is not cleared by reset,
+  // so its unwritten words may read as unknown.
+  logic [14:0] read_address;
+
+  always_ff @(posedge clk) begin
+    if (s_axi_arvalid && s_axi_arready)
+      read_address <= s_axi_araddr;
+  end
+
+  // --------------------------------------------------------------------------
+  // Reset and first clocks
+  // --------------------------------------------------------------------------
+  a_quiet_in_reset: assert property (@(posedge clk)
+      powered && !in_service |-> !s_axi_awready && !s_axi_wready && !s_axi_arready
+                      && !s_axi_bvalid && !s_axi_rvalid && irq == 1'b0)
+    else $error("AXI ready, valid or irq asserted before E(0)");
+
+  a_master_quiet_in_reset: assert property (@(posedge clk)
+      !rst_n |-> !s_axi_awvalid && !s_axi_wvalid && !s_axi_arvalid)
+    else $error("AXI request valid while rst_n is low");
+
+  a_dac_zero_before_latency: assert property (@(posedge clk)
+      powered && !dac_launched |-> dac_a_i == '0 && dac_a_q == '0 && dac_b_i == '0 && dac_b_q == '0)
+    else $error("DAC word launched before E(L) is not zero");
+
+  // --------------------------------------------------------------------------
+  // Write channels
+  // --------------------------------------------------------------------------
+  a_aw_held: assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(s_axi_awaddr))
+    else $error("AWVALID dropped or AWADDR changed before AWREADY");
+
+  a_w_held: assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(s_axi_wdata) && $stable(s_axi_wstrb))
+    else $error("WVALID dropped or W payload changed before WREADY");
+
+  a_b_held: assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(s_axi_bresp))
+    else $error("BVALID dropped or BRESP changed before BREADY");
+
+  a_b_after_write: assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_bvalid |-> write_waiting)
+    else $error("BVALID without an accepted write");
+
+  a_bresp_legal: assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_bvalid |-> s_axi_bresp == 2'b00 || s_axi_bresp == 2'b10)
+    else $error("BRESP neither OKAY nor SLVERR");
+
+  // --------------------------------------------------------------------------
+  // Read channels
+  // --------------------------------------------------------------------------
+  a_ar_held: assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(s_axi_araddr))
+    else $error("ARVALID dropped or ARADDR changed before ARREADY");
+
+  a_r_held: assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(s_axi_rdata) && $stable(s_axi_rresp))
+    else $error("RVALID dropped or R payload changed before RREADY");
+
+  a_r_after_read: assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid |-> read_waiting)
+    else $error("RVALID without an accepted read");
+
+  a_r_known: assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid && read_address < 15'h4000 |-> !$isunknown(s_axi_rdata))
+    else $error("read data unknown");
+
+  a_rresp_legal: assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid |-> s_axi_rresp == 2'b00 || s_axi_rresp == 2'b10)
+    else $error("RRESP neither OKAY nor SLVERR");
+
+  a_handshake_known: assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({s_axi_awready, s_axi_wready, s_axi_bvalid, s_axi_arready, s_axi_rvalid}))
+    else $error("AXI ready or valid output unknown");
+
+  // --------------------------------------------------------------------------
+  // Interrupt and samples
+  // --------------------------------------------------------------------------
+  a_irq_known: assert property (@(posedge clk)
+      powered |-> !$isunknown(irq))
+    else $error("irq unknown");
+
+  a_dac_known: assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({dac_a_i, dac_a_q, dac_b_i, dac_b_q}))
+    else $error("DAC output unknown");
+
+endmodule

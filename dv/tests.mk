@@ -1,0 +1,58 @@
+# ============================================================================
+# tests.mk  Top-level testbench runs
+# ============================================================================
+
+TOP_BUILD  := $(BUILD)/top
+TOP_FILES  := dv/tb/files_duplex.f
+TOP_CASES  := dv/tests/cases/top_tests.txt
+TOP_BENCH  := tb_duplex
+TOP_DUT    := hce_duplex_top
+TOP_JOBS   ?= $(shell nproc)
+
+# One run per case line, named <test>.<seed> or <test>.<seed>.randinit
+TOP_RUNS   := $(shell sed -e 's/\#.*//' -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$$//' \
+                -e '/^$$/d' -e 's/[[:space:]][[:space:]]*/./g' $(TOP_CASES) 2>/dev/null)
+
+top_word    = $(word $(2),$(subst ., ,$(1)))
+top_options = $(call SIM_SEED,$(call top_word,$(1),2)) \
+              $(if $(call top_word,$(1),3),$(call SIM_RANDINIT,$(call top_word,$(1),2),$(TOP_DUT)))
+top_command = $(SIM) -f $(TOP_FILES) --top $(TOP_BENCH) $(SIM_DEFINES) $(call top_options,$(1)) \
+              +TEST=$(call top_word,$(1),1) > $(TOP_BUILD)/$(1).log 2>&1; \
+              echo "simulator exit $$?" >> $(TOP_BUILD)/$(1).log
+
+.PHONY: test-top
+
+# A run passes when its log holds its TEST PASSED line and the simulator
+# ended without an error, so a failed bound assertion also fails the run.
+test-top:
+	@test -n "$(TOP_RUNS)" || (echo "no runs in $(TOP_CASES)"; exit 1)
+	@mkdir -p $(TOP_BUILD)
+	@rm -f $(TOP_BUILD)/*.log $(TOP_BUILD)/commands.txt
+	@$(foreach run,$(TOP_RUNS),echo '$(call top_command,$(run))' >> $(TOP_BUILD)/commands.txt;)
+	@xargs -P $(TOP_JOBS) -d '\n' -I '{}' sh -c '{}' < $(TOP_BUILD)/commands.txt
+	@passed=0; failed=0; \
+	for run in $(TOP_RUNS); do \
+	  name=$${run%%.*}; \
+	  if grep -q "^TEST PASSED $$name$$" $(TOP_BUILD)/$$run.log \
+	     && grep -q "^simulator exit 0$$" $(TOP_BUILD)/$$run.log; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); \
+	    echo "FAILED $$run, see $(TOP_BUILD)/$$run.log"; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+# One top-level test on seed 1, as the mutant table names it (top-<test>)
+.PHONY: top-%
+top-%:
+	@mkdir -p $(TOP_BUILD)
+	@$(call top_command,$*.1)
+	@grep -q "^TEST PASSED $*$$" $(TOP_BUILD)/$*.1.log && grep -q "^simulator exit 0$$" $(TOP_BUILD)/$*.1.log \
+	  || (tail -20 $(TOP_BUILD)/$*.1.log; exit 1)
+	@echo "top $* passed"
+
+elab-top-%:
+	@mkdir -p $(TOP_BUILD)
+	@$(SIM_ELAB) -f $(TOP_FILES) --top $(TOP_BENCH) $(SIM_DEFINES) > $(TOP_BUILD)/elab.log 2>&1
