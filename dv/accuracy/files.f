@@ -1,0 +1,3 @@
+-f rtl/hce_duplex.f
+-f rtl/models/models.f
+dv/accuracy/tb_accuracy.sv
