@@ -10,7 +10,9 @@ Each mutant is applied to a copy of the repository under build/mutants/. A
 mutant that does not elaborate is reported as not built, which is not a kill.
 A mutant is killed only when its test fails in simulation (a mismatch, an
 assertion or the testbench's cycle watchdog). A wall-clock time-out is not a
-kill. Waived rows are listed in dv/mutants/waivers.tsv with their reason.
+kill. A survivor passes when formal/mutants/<id>.eqy proves it equivalent to
+the original, and waived rows are listed in dv/mutants/waivers.tsv with their
+reason.
 The closing line counts killed mutants as passed and every other row as
 failed.
 """
@@ -26,6 +28,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 WORK = ROOT / "build" / "mutants"
+PROOFS = ROOT / "formal" / "mutants"
 COPY_ITEMS = ["Makefile", "rtl", "dv", "tools", "lint"]
 WALL_LIMIT = 900
 
@@ -86,8 +89,22 @@ def run_one(row):
     except subprocess.TimeoutExpired:
         return row["id"], "time-out", ""
     log.write_text(result.stdout + result.stderr)
-    verdict = "killed" if result.returncode != 0 else "survived"
-    return row["id"], verdict, str(log.relative_to(ROOT))
+    if result.returncode != 0:
+        return row["id"], "killed", str(log.relative_to(ROOT))
+    return row["id"], equivalence(row), str(log.relative_to(ROOT))
+
+
+def equivalence(row):
+    """A survivor with a proof file passes only when the proof passes."""
+    proof = PROOFS / f"{row['id'].lower()}.eqy"
+    if not proof.exists():
+        return "survived"
+    folder = WORK / row["id"] / "proof"
+    if folder.exists():
+        shutil.rmtree(folder)
+    result = subprocess.run(["eqy", "-f", proof.name, "-d", str(folder)],
+                            cwd=PROOFS, capture_output=True, text=True)
+    return "equivalent" if result.returncode == 0 else "survived"
 
 
 def main():
@@ -110,7 +127,7 @@ def main():
             results[ident] = verdict
             print(f"{ident}  {verdict:9s} {log}")
 
-    killed = sum(1 for v in results.values() if v == "killed")
+    killed = sum(1 for v in results.values() if v in ("killed", "equivalent"))
     waived = [i for i, v in results.items() if v == "survived" and i in waivers]
     for ident in waived:
         print(f"{ident}  waived: {waivers[ident]}")
