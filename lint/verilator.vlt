@@ -1,5 +1,5 @@
 // ============================================================================
-// lint/verilator.vlt  Lint waivers of the Duplex build
+// lint/verilator.vlt  Lint waivers of the Duplex and Array builds
 // ============================================================================
 
 `verilator_config
@@ -25,12 +25,3 @@ lint_off -rule UNUSEDSIGNAL -file "*hce_comb_scale.v" -match "*'total'*"
 // The second flop drives every asynchronous reset of the block and the first
 // flop feeds it as data, which is the intended two-flop structure.
 lint_off -rule SYNCASYNCNET -file "*hce_reset_sync.v"
-
-// ----------------------------------------------------------------------------
-// Duplex top
-// ----------------------------------------------------------------------------
-// The noise settings are read only by the noise source, which is not built
-// in this release.
-lint_off -rule UNUSEDSIGNAL -file "*hce_duplex_top.v" -match "*'regs_noise_level'*"
-lint_off -rule UNUSEDSIGNAL -file "*hce_duplex_top.v" -match "*'regs_noise_reseed'*"
-lint_off -rule UNUSEDSIGNAL -file "*hce_duplex_top.v" -match "*'regs_seed'*"

@@ -29,4 +29,10 @@ rtl/hce_comb_tree.v
 rtl/hce_comb_scale.v
 rtl/hce_comb_sat_count.v
 rtl/hce_combiner.v
+rtl/hce_noise_lcg_step.v
+rtl/hce_noise_mrg_step.v
+rtl/hce_noise_restart.v
+rtl/hce_noise_gauss.v
+rtl/hce_noise_scale.v
+rtl/hce_noise.v
 rtl/hce_duplex_top.v

@@ -39,6 +39,7 @@ module hce_duplex_top (
   `include "hce_params.vh"
   `include "hce_regmap.vh"
   `include "hce_record.vh"
+  `include "hce_noise_table.vh"
 
   localparam ELEMENTS = HCE_TAPS * HCE_LANES;
   localparam SAMPLE_ELEMENT = 2 * HCE_INTERP_WIDTH;
@@ -135,7 +136,9 @@ module hce_duplex_top (
   wire [HCE_OUTPUTS*HCE_SAT_COUNT_WIDTH-1:0] comb_sat_q;
 
   hce_regs #(
-      .BUILD(HCE_BUILD_DUPLEX)
+      .BUILD       (HCE_BUILD_DUPLEX),
+      .SEED_RESET_0(HCE_NOISE_SEED_RESET_0),
+      .SEED_RESET_1(HCE_NOISE_SEED_RESET_1)
   ) u_regs (
       .clk              (clk),
       .rst_n            (rst_sync_n),
@@ -275,14 +278,28 @@ module hce_duplex_top (
       .fb_y          (fb_0_y)
   );
 
-  // The noise source is not built, so nu is zero for every setting
+  wire [NOISE_BUS_WIDTH-1:0] noise_0_i;
+  wire [NOISE_BUS_WIDTH-1:0] noise_0_q;
+
+  hce_noise #(
+      .OUTPUT_INDEX(0)
+  ) u_noise_0 (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .regs_noise_level (regs_noise_level[0*NOISE_LEVEL_WIDTH+:NOISE_LEVEL_WIDTH]),
+      .regs_noise_reseed(regs_noise_reseed[0]),
+      .regs_seed        (regs_seed[0*SEED_WIDTH+:SEED_WIDTH]),
+      .noise_i          (noise_0_i),
+      .noise_q          (noise_0_q)
+  );
+
   hce_combiner u_combiner_0 (
       .clk           (clk),
       .rst_n         (rst_sync_n),
       .fb_y          (fb_0_y),
       .tc_coef       (tc_coef),
-      .noise_i       ({NOISE_BUS_WIDTH{1'b0}}),
-      .noise_q       ({NOISE_BUS_WIDTH{1'b0}}),
+      .noise_i       (noise_0_i),
+      .noise_q       (noise_0_q),
       .regs_att      (regs_att[0*HCE_ATT_WIDTH+:HCE_ATT_WIDTH]),
       .regs_format   (regs_format[0]),
       .regs_sat_clear(regs_sat_clear[0]),
@@ -321,13 +338,28 @@ module hce_duplex_top (
       .fb_y          (fb_1_y)
   );
 
+  wire [NOISE_BUS_WIDTH-1:0] noise_1_i;
+  wire [NOISE_BUS_WIDTH-1:0] noise_1_q;
+
+  hce_noise #(
+      .OUTPUT_INDEX(1)
+  ) u_noise_1 (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .regs_noise_level (regs_noise_level[1*NOISE_LEVEL_WIDTH+:NOISE_LEVEL_WIDTH]),
+      .regs_noise_reseed(regs_noise_reseed[1]),
+      .regs_seed        (regs_seed[1*SEED_WIDTH+:SEED_WIDTH]),
+      .noise_i          (noise_1_i),
+      .noise_q          (noise_1_q)
+  );
+
   hce_combiner u_combiner_1 (
       .clk           (clk),
       .rst_n         (rst_sync_n),
       .fb_y          (fb_1_y),
       .tc_coef       (tc_coef),
-      .noise_i       ({NOISE_BUS_WIDTH{1'b0}}),
-      .noise_q       ({NOISE_BUS_WIDTH{1'b0}}),
+      .noise_i       (noise_1_i),
+      .noise_q       (noise_1_q),
       .regs_att      (regs_att[1*HCE_ATT_WIDTH+:HCE_ATT_WIDTH]),
       .regs_format   (regs_format[1]),
       .regs_sat_clear(regs_sat_clear[1]),
