@@ -162,6 +162,7 @@ static void model_reset(int build)
 
     hce_seq_reset();
     hce_dsp_reset();
+    hce_noise_reset();
     md->write_decided = 1;
     model_ready = 1;
 }
@@ -457,6 +458,7 @@ static int write_output(int64_t clock, int output, int offset, uint32_t data)
         if (mantissa != 0 && ((uint64_t)mantissa << exponent) < (UINT64_C(1) << 13))
             return refuse(HCE_ST_PROG_ERR, clock);
         out->noise_level = data & 0xFFFFFu;
+        hce_noise_level(output, clock, out->noise_level);
         return HCE_MODEL_OKAY;
 
     case OUT_SAT_CLEAR:
@@ -465,11 +467,12 @@ static int write_output(int64_t clock, int output, int offset, uint32_t data)
         return HCE_MODEL_OKAY;
 
     case OUT_NOISE_CTRL:
+        if (data & 1u)
+            hce_noise_reseed(output, clock);
         return HCE_MODEL_OKAY;
 
     default:
         out->seed[(offset - OUT_SEED0) / 4] = data;
-        out->seed_known[(offset - OUT_SEED0) / 4] = 1;
         return HCE_MODEL_OKAY;
     }
 }
@@ -656,8 +659,6 @@ static uint32_t read_output(int64_t clock, int output, int offset, uint32_t *mas
     case OUT_SAT_CLEAR:
         return 0;
     default:
-        if (!out->seed_known[(offset - OUT_SEED0) / 4])
-            *mask = 0;
         return out->seed[(offset - OUT_SEED0) / 4];
     }
 }

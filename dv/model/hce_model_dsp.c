@@ -180,6 +180,7 @@ void hce_output_step(int64_t clock)
         struct hce_output *out = &hce_md->out[o];
         int input = array ? 0 : o;
         int64_t sat[2] = { 0, 0 };
+        int32_t nu_i[HCE_LANES], nu_q[HCE_LANES];
 
         /* Settings launched from this word on */
         while (out->setting_head < out->setting_tail) {
@@ -194,6 +195,7 @@ void hce_output_step(int64_t clock)
         }
 
         hce_hist_fill(input, (4 * clock + 3 + FARROW_H) / 4);
+        hce_noise_clock(o, clock, nu_i, nu_q);
 
         for (k = 0; k < HCE_LANES; k++) {
             int64_t sample = 4 * clock + k;
@@ -229,9 +231,8 @@ void hce_output_step(int64_t clock)
                 sum_q += c_i * y_q + c_q * y_i;
             }
 
-            /* Noise is zero while the noise source is not built */
-            z_i = saturate(hce_rnd(sum_i * (int64_t)out->att, HCE_OUT_SHIFT), &sat[0]);
-            z_q = saturate(hce_rnd(sum_q * (int64_t)out->att, HCE_OUT_SHIFT), &sat[1]);
+            z_i = saturate(hce_rnd(sum_i * (int64_t)out->att + nu_i[k] * HCE_NOISE_ALIGN, HCE_OUT_SHIFT), &sat[0]);
+            z_q = saturate(hce_rnd(sum_q * (int64_t)out->att + nu_q[k] * HCE_NOISE_ALIGN, HCE_OUT_SHIFT), &sat[1]);
             out->code_i[slot][k] = (int32_t)(out->format ? z_i + 32768 : z_i);
             out->code_q[slot][k] = (int32_t)(out->format ? z_q + 32768 : z_q);
         }

@@ -23,6 +23,7 @@
 #define HCE_DMAX              ((INT64_C(1) << 53) - 1)
 #define HCE_OFFSET_MAX        0x80000u
 #define HCE_OUT_SHIFT         29
+#define HCE_NOISE_ALIGN       (INT64_C(1) << 21)
 #define HCE_REC_WORDS         16
 #define HCE_SCEN_RECORDS      256
 #define HCE_BANK_RECORDS      128
@@ -218,6 +219,42 @@ struct hce_sequencer {
 };
 
 /* ----------------------------------------------------------------------------
+ * Noise source
+ * ---------------------------------------------------------------------------- */
+#define HCE_NOISE_RESET_CLOCK (-3)
+#define HCE_NOISE_START_LAG   495
+#define HCE_NOISE_CANCEL      513
+#define HCE_NOISE_LEVEL_LEAD  27
+#define HCE_NOISE_QUEUE       32
+
+struct hce_noise_gen {
+    uint64_t lcg;
+    uint64_t add;
+    uint32_t mrg[5];
+};
+
+struct hce_noise_start {
+    int64_t  accepted;
+    int64_t  first;
+    uint32_t seed[4];
+};
+
+struct hce_noise_change {
+    int64_t  first;
+    uint32_t level;
+};
+
+struct hce_noise {
+    int                     running;
+    uint32_t                level;
+    struct hce_noise_gen    gen;
+    struct hce_noise_start  start[HCE_NOISE_QUEUE];
+    int                     start_count;
+    struct hce_noise_change change[HCE_NOISE_QUEUE];
+    int                     change_count;
+};
+
+/* ----------------------------------------------------------------------------
  * Output settings and results
  * ---------------------------------------------------------------------------- */
 #define HCE_SET_FORMAT        0
@@ -240,7 +277,7 @@ struct hce_output {
     uint32_t             atten;
     uint32_t             noise_level;
     uint32_t             seed[4];
-    int                  seed_known[4];
+    struct hce_noise     noise;
 
     int                  format;
     uint32_t             att;
@@ -340,6 +377,15 @@ int      hce_trig(int index);
 void     hce_sincos(uint32_t phase, int32_t *cosine, int32_t *sine);
 int      hce_farrow_taps(void);
 int      hce_farrow_order(void);
+
+void     hce_noise_reset(void);
+void     hce_noise_reseed(int output, int64_t clock);
+void     hce_noise_level(int output, int64_t clock, uint32_t level);
+void     hce_noise_clock(int output, int64_t clock, int32_t nu_i[HCE_LANES], int32_t nu_q[HCE_LANES]);
+void     hce_noise_seed(struct hce_noise_gen *gen, int output, const uint32_t seed[4]);
+uint64_t hce_noise_next(struct hce_noise_gen *gen);
+uint32_t hce_noise_magnitude(uint64_t z);
+int32_t  hce_noise_scale(uint64_t z, uint32_t level);
 
 void     hce_sync(int64_t clock);
 

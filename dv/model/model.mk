@@ -7,7 +7,7 @@ MODEL_BUILD   := build/model
 MODEL_CC      ?= gcc
 MODEL_CFLAGS  := -O2 -Wall -Wextra -Werror -std=gnu11 -fPIC
 MODEL_SOURCES := $(addprefix $(MODEL_DIR)/,hce_model.c hce_model_event.c hce_model_tap.c \
-                   hce_model_seq.c hce_model_dsp.c)
+                   hce_model_seq.c hce_model_dsp.c hce_model_noise.c)
 MODEL_HEADERS := $(wildcard $(MODEL_DIR)/*.h)
 
 .PHONY: model-selftest model-lib model-cli

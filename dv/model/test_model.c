@@ -6,8 +6,10 @@
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
+#include <time.h>
 #include "hce_model_priv.h"
 #include "hce_farrow_coef.h"
+#include "hce_noise_table.h"
 #include "hce_trig_table.h"
 
 /* ----------------------------------------------------------------------------
@@ -53,6 +55,7 @@ static void check(int ok, int line, const char *format, ...)
 #define A_ATTEN       0x0104
 #define A_NOISE_LEVEL 0x0108
 #define A_NOISE_CTRL  0x010C
+#define A_SEED0       0x0110
 #define A_SAT_I       0x0120
 #define A_SAT_Q       0x0124
 #define A_SAT_CLEAR   0x0128
@@ -521,9 +524,10 @@ static void test_registers(void)
     run_to(2000);
     CHECK(rd_value(A_COUNT_HI) == 0, "COUNT_HI");
 
-    /* Seeds have no defined reset value, then read back */
-    CHECK(rd(A_OUT_CTRL + 0x10, &data, &mask) == OKAY && mask == 0, "seed undecided after reset");
-    CHECK(wr(A_OUT_CTRL + 0x10, 0xA5A5A5A5u) == OKAY && rd(A_OUT_CTRL + 0x10, &data, &mask) == OKAY
+    /* Seeds read their reset values, then read back */
+    resp = rd(A_SEED0, &data, &mask);
+    CHECK(resp == OKAY && data == 0x243F6A88u && mask == 0xFFFFFFFFu, "SEED0 reset value %08x", data);
+    CHECK(wr(A_SEED0, 0xA5A5A5A5u) == OKAY && rd(A_SEED0, &data, &mask) == OKAY
           && data == 0xA5A5A5A5u && mask == 0xFFFFFFFFu, "seed read back");
 }
 
@@ -1556,6 +1560,507 @@ static void test_responses(void)
 }
 
 /* ----------------------------------------------------------------------------
+ * Noise source, straightforward reference
+ * ---------------------------------------------------------------------------- */
+typedef unsigned __int128 u128;
+
+#define REF_A         UINT64_C(2862933555777941757)
+#define REF_C0        UINT64_C(11400714819323198549)
+#define REF_C1        UINT64_C(7046029254386353139)
+#define REF_A1        107374182u
+#define REF_A5        104480u
+#define REF_P         2147483647u
+#define REF_VALUES    (1 << 20)
+#define NOISE_START   492
+#define NOISE_LAG     495
+#define NOISE_LEAD    27
+#define A_NOISE_LEVEL1 (A_NOISE_LEVEL + 0x40)
+#define A_NOISE_CTRL1  (A_NOISE_CTRL + 0x40)
+#define A_SEED1_0      (A_SEED0 + 0x40)
+
+static const uint32_t spec_seed[2][4] = {
+    { 0x243F6A88u, 0x85A308D3u, 0x13198A2Eu, 0x03707344u },
+    { 0xA4093822u, 0x299F31D0u, 0x082EFA98u, 0xEC4E6C89u },
+};
+
+static uint64_t ref_z[REF_VALUES];
+
+static int64_t floor_div(int64_t a, int64_t b)
+{
+    int64_t q = a / b;
+
+    if ((a % b != 0) && ((a < 0) != (b < 0)))
+        q--;
+    return q;
+}
+
+/* Z(0) to Z(count - 1) of an output from a 128-bit seed, value by value */
+static void ref_sequence(int output, const uint32_t seed[4], uint64_t *z, int count)
+{
+    u128 s = (u128)seed[3] << 96 | (u128)seed[2] << 64 | (u128)seed[1] << 32 | seed[0];
+    uint64_t c = output ? REF_C1 : REF_C0;
+    uint64_t x = (uint64_t)(s & ~(uint64_t)0);
+    uint64_t y[5];
+    int n;
+
+    /* y[j] holds Y(n - 1 - j) */
+    y[0] = (uint64_t)(s >> 64 & 0x7FFFFFFF) % REF_P;
+    y[1] = (uint64_t)(s >> 96 & 0x7FFFFFFF) % REF_P;
+    y[2] = 2 * (uint64_t)(s >> 127 & 1) + (uint64_t)(s >> 95 & 1);
+    y[3] = 0;
+    y[4] = 1;
+
+    for (n = 0; n < count; n++) {
+        uint64_t next;
+        x = (uint64_t)(((u128)REF_A * x + c) % ((u128)1 << 64));
+        next = (uint64_t)(((u128)REF_A1 * y[0] + (u128)REF_A5 * y[4]) % REF_P);
+        y[4] = y[3];
+        y[3] = y[2];
+        y[2] = y[1];
+        y[1] = y[0];
+        y[0] = next;
+        z[n] = (uint64_t)(((u128)x + ((u128)next << 32)) % ((u128)1 << 64));
+    }
+}
+
+static int64_t ref_magnitude(uint64_t z)
+{
+    uint64_t u = z % (UINT64_C(1) << 63);
+    uint64_t f, g, t;
+    int64_t tt, h, r, y;
+    int lead = 0, bit;
+
+    for (bit = 62; bit >= 0 && !(u >> bit & 1); bit--)
+        lead++;
+    f = (uint64_t)(((u128)u << (lead + 1)) % ((u128)1 << 63));
+    g = f >> 60 & 7;
+    t = f >> 45 & 0x7FFF;
+    tt = 2 * (int64_t)t + 1;
+    h = floor_div(hce_noise_table[8 * lead + g][2] * tt, 65536);
+    r = hce_noise_table[8 * lead + g][1] + h;
+    y = hce_noise_table[8 * lead + g][0] + floor_div(r * tt, 16384);
+    return floor_div(y, 16);
+}
+
+static int64_t ref_nu(uint64_t z, uint32_t level)
+{
+    int64_t mantissa = level & 0xFFFF;
+    int exponent = (int)(level >> 16 & 0xF);
+    int64_t shift = (int64_t)1 << (20 - exponent);
+    int64_t v = floor_div(ref_magnitude(z) * mantissa + shift / 2, shift);
+    int64_t w = v < 8388607 ? v : 8388607;
+
+    return (z >> 63) ? -w : w;
+}
+
+/* DAC code of a noise value with no signal and unity attenuation */
+static int32_t ref_code(int64_t nu)
+{
+    int64_t v = floor_div(nu * 2097152 + 268435456, 536870912);
+
+    return (int32_t)(v > 32767 ? 32767 : v < -32768 ? -32768 : v);
+}
+
+static uint64_t mix64(uint64_t x)
+{
+    x += 0x9E3779B97F4A7C15ull;
+    x = (x ^ (x >> 30)) * 0xBF58476D1CE4E5B9ull;
+    x = (x ^ (x >> 27)) * 0x94D049BB133111EBull;
+    return x ^ (x >> 31);
+}
+
+/* Inverse upper tail of the unit normal, by Newton steps on log Q */
+static long double q_inverse(long double u)
+{
+    long double x = sqrtl(-2.0L * logl(u));
+    int step;
+
+    if (u > 0.3L)
+        x = (0.5L - u) * 2.5066282746310002L;
+    for (step = 0; step < 60; step++) {
+        long double q = 0.5L * erfcl(x / 1.41421356237309504880L);
+        long double density = expl(-0.5L * x * x) / 2.50662827463100050242L;
+        long double delta = (logl(q) - logl(u)) / (density / q);
+        x += delta;
+        if (fabsl(delta) < 1e-15L)
+            break;
+    }
+    return x;
+}
+
+/* ----------------------------------------------------------------------------
+ * Noise source, constants and arithmetic
+ * ---------------------------------------------------------------------------- */
+static void test_noise_arithmetic(void)
+{
+    static const uint64_t first_z[2][3] = {
+        { 0x1BAA52D5E0B444BDull, 0xC114A1D86DA45B1Eull, 0x45DE8C094FFD28FBull },
+        { 0xD70D202579C95D8Dull, 0x61705D2FF8F7E84Cull, 0x8B28315DC5AA570Full },
+    };
+    static const uint32_t edge_seed[3][4] = {
+        { 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu },
+        { 0, 0, 0x7FFFFFFFu, 0x80000000u },
+        { 0x00000001u, 0, 0x80000000u, 0x7FFFFFFEu },
+    };
+    struct hce_noise_gen gen;
+    uint32_t seed[4];
+    int64_t largest = 0, negative = 0;
+    long double error = 0.0L;
+    int o, n, i, bad;
+
+    test_name = "noise arithmetic";
+    CHECK(HCE_NOISE_LCG_MULT == REF_A && HCE_NOISE_LCG_ADD_0 == REF_C0 && HCE_NOISE_LCG_ADD_1 == REF_C1,
+          "LCG constants");
+    CHECK(HCE_NOISE_MRG_A1 == REF_A1 && HCE_NOISE_MRG_A5 == REF_A5 && HCE_NOISE_MRG_MOD == REF_P,
+          "MRG constants");
+    CHECK(memcmp(hce_noise_seed_reset, spec_seed, sizeof spec_seed) == 0, "seed reset table");
+    CHECK(parse_param("rtl/include/hce_params.vh", "HCE_NOISE_ALIGN") == 21, "noise alignment");
+
+    /* Uniform sequence against the reference and fixed values */
+    for (o = 0; o < 2; o++) {
+        ref_sequence(o, spec_seed[o], ref_z, 3);
+        CHECK(ref_z[0] == first_z[o][0] && ref_z[1] == first_z[o][1] && ref_z[2] == first_z[o][2],
+              "reference Z(0) to Z(2) of output %d", o);
+    }
+    for (i = 0; i < 5; i++) {
+        for (o = 0; o < 2; o++) {
+            memcpy(seed, i < 2 ? spec_seed[i] : edge_seed[i - 2], sizeof seed);
+            ref_sequence(o, seed, ref_z, 200000);
+            hce_noise_seed(&gen, o, seed);
+            bad = 0;
+            for (n = 0; n < 200000; n++)
+                if (hce_noise_next(&gen) != ref_z[n])
+                    bad++;
+            CHECK(bad == 0, "seed set %d output %d: %d values of Z differ", i, o, bad);
+        }
+    }
+
+    /* All-ones fields give zero, and the MRG state stays nonzero */
+    hce_noise_seed(&gen, 0, edge_seed[0]);
+    CHECK(gen.mrg[0] == 0 && gen.mrg[1] == 0 && gen.mrg[2] == 3 && gen.mrg[3] == 0 && gen.mrg[4] == 1,
+          "state from an all-ones seed");
+
+    /* Transform on values of every leading-zero count */
+    bad = 0;
+    for (n = 0; n < 2000000; n++) {
+        uint64_t z = mix64((uint64_t)n);
+        int lead = n % 64;
+        z = (z & (UINT64_C(1) << 63)) | (lead == 63 ? 0 : (z & ((UINT64_C(1) << (62 - lead)) - 1))
+                                                          | UINT64_C(1) << (62 - lead));
+        if ((int64_t)hce_noise_magnitude(z) != ref_magnitude(z))
+            bad++;
+    }
+    CHECK(bad == 0, "%d magnitudes differ from the reference", bad);
+    CHECK(hce_noise_magnitude(0) == 600001 && hce_noise_magnitude(UINT64_C(1) << 63) == 600001,
+          "U = 0 gives 600,001");
+    CHECK(ref_magnitude(0) == 600001, "reference at U = 0");
+
+    /* Every entry and position: y never negative, the largest at U = 0 */
+    for (i = 0; i < HCE_NOISE_ENTRIES; i++) {
+        int lead = i / 8, segment = i % 8, t;
+        for (t = 0; t < 32768; t++) {
+            int64_t tt = 2 * t + 1;
+            int64_t r = hce_noise_table[i][1] + floor_div(hce_noise_table[i][2] * tt, 65536);
+            int64_t y = hce_noise_table[i][0] + floor_div(r * tt, 16384);
+            int64_t g = floor_div(y, 16);
+            if (y < 0)
+                negative++;
+            if (g > largest)
+                largest = g;
+            if (lead <= 44 && t % 61 == 0) {
+                long double u = ldexpl(1.0L + (segment + tt / 65536.0L) / 8.0L, -(lead + 2));
+                long double d = fabsl((long double)g - 65536.0L * q_inverse(u));
+                if (d > error)
+                    error = d;
+            }
+        }
+    }
+    CHECK(negative == 0, "%lld table positions give a negative y", (long long)negative);
+    CHECK(largest == 600001, "largest magnitude %lld", (long long)largest);
+    CHECK(error <= 1.2L, "magnitude error %.3Lf against 2^16 Q^-1(u)", error);
+    printf("noise: largest magnitude %lld, error %.3Lf\n", (long long)largest, error);
+
+    /* Scaling, zero level and the clamp */
+    bad = 0;
+    for (n = 0; n < 200000; n++) {
+        uint64_t z = mix64((uint64_t)n + 77);
+        uint32_t level = (uint32_t)(mix64((uint64_t)n) & 0xFFFFF);
+        if (n % 7 == 0)
+            level &= 0xF0000;
+        if (hce_noise_scale(z, level) != ref_nu(z, level))
+            bad++;
+        if ((level & 0xFFFF) == 0 && hce_noise_scale(z, level) != 0)
+            bad++;
+    }
+    CHECK(bad == 0, "%d scaled values differ", bad);
+    CHECK(hce_noise_scale(UINT64_C(1) << 63, 0xFFFFF) == -8388607, "clamp keeps -2^23 out");
+    CHECK(hce_noise_scale(0, 0xFFFFF) == 8388607, "clamp positive");
+    CHECK(ref_nu(0x4EFBC8D60B21FBACull, 0xD7FFF) == 8388607
+          && hce_noise_scale(0x4EFBC8D60B21FBACull, 0xD7FFF) == 8388607
+          && hce_noise_scale(0xCEFBC8D60B21FBACull, 0xD7FFF) == -8388607, "v = 2^23 is clamped");
+    CHECK(hce_noise_scale(0, 0x02000) == 4688 && hce_noise_scale(0, 0xD0001) == 4688,
+          "level 2.0 at U = 0 is 9.16 sigma");
+    CHECK(hce_noise_scale(0, 0x00000) == 0 && hce_noise_scale(0, 0xF0000) == 0, "level zero");
+}
+
+/* ----------------------------------------------------------------------------
+ * Noise source at the DAC
+ * ---------------------------------------------------------------------------- */
+
+/* Codes of output clocks first to last against a sequence started at m0 */
+static int noise_codes_off(int output, int64_t first, int64_t last, const uint64_t *z, int64_t m0,
+                           uint32_t level)
+{
+    int64_t m;
+    int k, bad = 0;
+
+    for (m = first; m <= last; m++)
+        for (k = 0; k < 4; k++) {
+            int64_t n = 8 * (m - m0) + 2 * k;
+            int32_t want_i = m < m0 ? 0 : ref_code(ref_nu(z[n], level));
+            int32_t want_q = m < m0 ? 0 : ref_code(ref_nu(z[n + 1], level));
+            if (cap_i[output][4 * m + k] != want_i || cap_q[output][4 * m + k] != want_q)
+                bad++;
+        }
+    return bad;
+}
+
+static int noise_zero_off(int output, int64_t first, int64_t last)
+{
+    int64_t s;
+    int bad = 0;
+
+    for (s = 4 * first; s < 4 * (last + 1); s++)
+        if (cap_i[output][s] != 0 || cap_q[output][s] != 0)
+            bad++;
+    return bad;
+}
+
+static void test_noise_start(void)
+{
+    static uint64_t other[REF_VALUES];
+    const uint32_t level = 0x64B00;
+    int64_t last = CAPTURE / 4 - 1, k, s;
+    int nonzero = 0;
+
+    test_name = "noise from reset";
+    ref_sequence(0, spec_seed[0], ref_z, REF_VALUES);
+    ref_sequence(1, spec_seed[1], other, REF_VALUES);
+    start(HCE_MODEL_DUPLEX);
+    CHECK(wr(A_NOISE_LEVEL, level) == OKAY, "level 300.0 on output 0");
+    run_to(last + HCE_LATENCY + 2);
+
+    CHECK(noise_zero_off(0, 0, NOISE_START - 1) == 0, "nu = 0 before output clock 492");
+    CHECK(noise_codes_off(0, NOISE_START - 1, last, ref_z, NOISE_START, level) == 0,
+          "output 0 follows the reset seed from output clock 492");
+    CHECK(noise_zero_off(1, 0, last) == 0, "level 0 gives nu = 0 on output 1");
+    for (s = 4 * NOISE_START; s < 4 * NOISE_START + 64; s++)
+        nonzero += cap_i[0][s] != 0;
+    CHECK(nonzero > 48, "noise present from output clock 492 (%d of 64)", nonzero);
+    CHECK(dac_errors == 0, "every DAC call answered");
+
+    /* Output 1 from its own reset seed, started late at a level */
+    start(HCE_MODEL_DUPLEX);
+    run_to(3000);
+    CHECK(wr(A_NOISE_LEVEL1, 0x02000) == OKAY, "level 2.0 on output 1");
+    k = clk;
+    run_to(last + HCE_LATENCY + 2);
+    CHECK(noise_codes_off(1, k - NOISE_LEAD, last, other, NOISE_START, 0x02000) == 0,
+          "output 1 continues its reset sequence");
+    CHECK(noise_zero_off(1, 0, k - NOISE_LEAD - 1) == 0, "output 1 silent before its level");
+    CHECK(noise_zero_off(1, k - NOISE_LEAD, k - NOISE_LEAD + 100) != 0, "output 1 noise present");
+}
+
+static void test_noise_level_change(void)
+{
+    const uint32_t first_level = 0x64B00, second_level = 0xC1770;
+    int64_t k, last = 20000;
+
+    test_name = "noise level change";
+    ref_sequence(0, spec_seed[0], ref_z, REF_VALUES);
+    start(HCE_MODEL_DUPLEX);
+    CHECK(wr(A_NOISE_LEVEL, first_level) == OKAY, "first level");
+    run_to(5000);
+    CHECK(wr(A_NOISE_LEVEL, second_level) == OKAY, "second level");
+    k = clk;
+    run_to(last + HCE_LATENCY + 2);
+    CHECK(noise_codes_off(0, NOISE_START, k - NOISE_LEAD - 1, ref_z, NOISE_START, first_level) == 0,
+          "first level up to output clock k - 28");
+    CHECK(noise_codes_off(0, k - NOISE_LEAD, last, ref_z, NOISE_START, second_level) == 0,
+          "second level from output clock k - 27");
+    CHECK(noise_codes_off(0, k - NOISE_LEAD, k - NOISE_LEAD, ref_z, NOISE_START, first_level) != 0,
+          "the level change is visible at output clock k - 27");
+
+    /* A refused level changes nothing */
+    CHECK(wr(A_NOISE_LEVEL, 0x1FFF) == SLVERR && rd_bit(A_STATUS, HCE_ST_PROG_ERR) == 1, "level below 2.0");
+    run_to(last + 2000 + HCE_LATENCY + 2);
+    CHECK(noise_codes_off(0, last, last + 2000, ref_z, NOISE_START, second_level) == 0,
+          "refused level leaves the noise");
+}
+
+static void test_noise_reseed(void)
+{
+    static uint64_t fresh[REF_VALUES], third[REF_VALUES];
+    const uint32_t level = 0x04000;
+    const uint32_t new_seed[4] = { 0x01234567u, 0x89ABCDEFu, 0xFEDCBA98u, 0x76543210u };
+    const uint32_t late_seed[4] = { 0x0BADF00Du, 0x00C0FFEEu, 0xFFFFFFFFu, 0x80000001u };
+    uint32_t data, mask;
+    int64_t k1, k2, k3, last;
+    int w;
+
+    test_name = "noise reseed";
+    ref_sequence(1, spec_seed[1], ref_z, REF_VALUES);
+    ref_sequence(1, new_seed, fresh, REF_VALUES);
+    ref_sequence(1, late_seed, third, REF_VALUES);
+    start(HCE_MODEL_DUPLEX);
+    for (w = 0; w < 4; w++) {
+        int resp = rd(A_SEED1_0 + 4 * w, &data, &mask);
+        CHECK(resp == OKAY && data == spec_seed[1][w] && mask == 0xFFFFFFFFu,
+              "output 1 SEED%d reset value %08x", w, data);
+    }
+    CHECK(wr(A_NOISE_LEVEL1, level) == OKAY, "level 4.0");
+
+    /* Seeds alone change nothing; a later seed write misses the reseed */
+    run_to(1000);
+    for (w = 0; w < 4; w++)
+        wr(A_SEED1_0 + 4 * w, new_seed[w]);
+    run_to(2000);
+    CHECK(wr(A_NOISE_CTRL1, 1) == OKAY, "reseed");
+    k1 = clk;
+    CHECK(wr(A_SEED1_0, 0xDEADBEEFu) == OKAY && rd_value(A_SEED1_0) == 0xDEADBEEFu, "seed after reseed");
+    last = k1 + NOISE_LAG + 4000;
+    run_to(last + HCE_LATENCY + 2);
+    CHECK(noise_codes_off(1, NOISE_START, k1 + NOISE_LAG - 1, ref_z, NOISE_START, level) == 0,
+          "old sequence up to output clock k + 494");
+    CHECK(noise_codes_off(1, k1 + NOISE_LAG, last, fresh, k1 + NOISE_LAG, level) == 0,
+          "new sequence from output clock k + 495");
+    CHECK(noise_zero_off(0, 0, last) == 0, "output 0 untouched");
+
+    /* A second reseed within 513 clocks cancels the first */
+    for (w = 0; w < 4; w++)
+        wr(A_SEED1_0 + 4 * w, new_seed[w]);
+    run_to(last + 1000);
+    CHECK(wr(A_NOISE_CTRL1, 1) == OKAY, "reseed to cancel");
+    k2 = clk;
+    for (w = 0; w < 4; w++)
+        wr(A_SEED1_0 + 4 * w, late_seed[w]);
+    run_to(k2 + 513 - 1);
+    CHECK(wr(A_NOISE_CTRL1, 1) == OKAY && clk == k2 + 513, "reseed at k + 513");
+    k3 = clk;
+    last = k3 + NOISE_LAG + 3000;
+    run_to(last + HCE_LATENCY + 2);
+    CHECK(noise_codes_off(1, k1 + NOISE_LAG, k3 + NOISE_LAG - 1, fresh, k1 + NOISE_LAG, level) == 0,
+          "cancelled reseed: the running sequence goes on");
+    CHECK(noise_codes_off(1, k3 + NOISE_LAG, last, third, k3 + NOISE_LAG, level) == 0,
+          "later reseed takes effect");
+
+    /* 514 clocks apart both take effect */
+    for (w = 0; w < 4; w++)
+        wr(A_SEED1_0 + 4 * w, new_seed[w]);
+    CHECK(wr(A_NOISE_CTRL1, 1) == OKAY, "reseed, first of two");
+    k1 = clk;
+    for (w = 0; w < 4; w++)
+        wr(A_SEED1_0 + 4 * w, late_seed[w]);
+    run_to(k1 + 514 - 1);
+    CHECK(wr(A_NOISE_CTRL1, 1) == OKAY && clk == k1 + 514, "reseed at k + 514");
+    k2 = clk;
+    last = k2 + NOISE_LAG + 1000;
+    run_to(last + HCE_LATENCY + 2);
+    CHECK(noise_codes_off(1, k3 + NOISE_LAG, k1 + NOISE_LAG - 1, third, k3 + NOISE_LAG, level) == 0,
+          "sequence before the first of two");
+    CHECK(noise_codes_off(1, k1 + NOISE_LAG, k2 + NOISE_LAG - 1, fresh, k1 + NOISE_LAG, level) == 0,
+          "first of two runs for 514 clocks");
+    CHECK(noise_codes_off(1, k2 + NOISE_LAG, last, third, k2 + NOISE_LAG, level) == 0,
+          "second of two");
+    CHECK(dac_errors == 0, "every DAC call answered");
+}
+
+/* Reset counts as a reseed at clock -3, so a reseed up to clock 510 cancels it */
+static void test_noise_reset_cancel(void)
+{
+    const uint32_t level = 0x04000;
+    int64_t k, last;
+
+    test_name = "noise reset cancel";
+    ref_sequence(0, spec_seed[0], ref_z, REF_VALUES);
+    start(HCE_MODEL_DUPLEX);
+    CHECK(wr(A_NOISE_LEVEL, level) == OKAY, "level");
+    run_to(509);
+    CHECK(wr(A_NOISE_CTRL, 1) == OKAY && clk == 510, "reseed at clock 510");
+    k = clk;
+    last = k + NOISE_LAG + 500;
+    run_to(last + HCE_LATENCY + 2);
+    CHECK(noise_zero_off(0, 0, k + NOISE_LAG - 1) == 0, "reset start cancelled");
+    CHECK(noise_codes_off(0, k + NOISE_LAG, last, ref_z, k + NOISE_LAG, level) == 0,
+          "reset seed from output clock 1005");
+
+    start(HCE_MODEL_DUPLEX);
+    CHECK(wr(A_NOISE_LEVEL, level) == OKAY, "level");
+    run_to(510);
+    CHECK(wr(A_NOISE_CTRL, 1) == OKAY && clk == 511, "reseed at clock 511");
+    k = clk;
+    last = k + NOISE_LAG + 500;
+    run_to(last + HCE_LATENCY + 2);
+    CHECK(noise_codes_off(0, 0, k + NOISE_LAG - 1, ref_z, NOISE_START, level) == 0,
+          "reset start kept");
+    CHECK(noise_codes_off(0, k + NOISE_LAG, last, ref_z, k + NOISE_LAG, level) == 0,
+          "restart from the reset seed");
+}
+
+/* Noise adds to the signal before the rounding to the code */
+static void test_noise_with_signal(void)
+{
+    static int32_t plain_i[CAPTURE];
+    struct rec r;
+    uint64_t time;
+    int64_t s, m;
+    int bad = 0, exact = 0, count = 0;
+
+    test_name = "noise with signal";
+    ref_sequence(0, spec_seed[0], ref_z, REF_VALUES);
+    for (int pass = 0; pass < 2; pass++) {
+        start(HCE_MODEL_DUPLEX);
+        if (pass)
+            CHECK(wr(A_NOISE_LEVEL, 0x80C80) == OKAY, "level 200.0");
+        run_to(10);
+        r = tap_record(LD_ALL | ENABLE, 5 * ONE_SAMPLE + (ONE_SAMPLE >> 3), 0, 0x2345);
+        stage(0, &r);
+        time = next_ctrl_lead();
+        CHECK(commit(time, 1) == OKAY, "commit");
+        run_out(40000);
+        if (!pass)
+            memcpy(plain_i, cap_i[0], sizeof plain_i);
+    }
+    for (s = 4 * NOISE_START; s < 40000; s++) {
+        int32_t noise;
+        m = s / 4;
+        noise = (int32_t)ref_nu(ref_z[8 * (m - NOISE_START) + 2 * (s % 4)], 0x80C80);
+        if (abs(cap_i[0][s] - plain_i[s] - ref_code(noise)) > 1)
+            bad++;
+        exact += cap_i[0][s] - plain_i[s] == ref_code(noise);
+        count++;
+    }
+    CHECK(bad == 0, "%d samples off by more than one code", bad);
+    CHECK(exact > count / 2 && exact < count, "noise added before rounding (%d of %d exact)", exact, count);
+}
+
+static void test_noise_speed(void)
+{
+    clock_t begin;
+    double seconds;
+
+    test_name = "noise speed";
+    start(HCE_MODEL_DUPLEX);
+    wr(A_NOISE_LEVEL, 0x64B00);
+    wr(A_NOISE_LEVEL1, 0x64B00);
+    begin = clock();
+    run_to(NOISE_START + (1 << 17) + HCE_LATENCY + 2);
+    seconds = (double)(clock() - begin) / CLOCKS_PER_SEC;
+    printf("noise: 2^20 samples of both outputs in %.2f s\n", seconds);
+    CHECK(seconds < 20.0, "2^20 samples take %.1f s", seconds);
+}
+
+/* ----------------------------------------------------------------------------
  * Long run through the rings
  * ---------------------------------------------------------------------------- */
 static void test_long_run(void)
@@ -1607,6 +2112,13 @@ int main(void)
     test_playback_banks();
     test_responses();
     test_long_run();
+    test_noise_arithmetic();
+    test_noise_start();
+    test_noise_level_change();
+    test_noise_reseed();
+    test_noise_reset_cancel();
+    test_noise_with_signal();
+    test_noise_speed();
 
     printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
