@@ -10,6 +10,7 @@ dv/tb/hce_duplex_if.sv
 dv/tb/hce_tb_pkg.sv
 dv/tb/hce_tests_path.sv
 dv/tb/hce_tests_host.sv
+dv/tb/hce_tests_noise.sv
 dv/tb/tb_duplex.sv
 
 dv/checkers/hce_delay_mem_checker.sv
@@ -32,3 +33,4 @@ dv/model/hce_model_event.c
 dv/model/hce_model_tap.c
 dv/model/hce_model_seq.c
 dv/model/hce_model_dsp.c
+dv/model/hce_model_noise.c

@@ -9,6 +9,7 @@ module tb_duplex;
   import hce_tb_pkg::*;
   import hce_tests_path_pkg::*;
   import hce_tests_host_pkg::*;
+  import hce_tests_noise_pkg::*;
 
   // --------------------------------------------------------------------------
   // Clock, 450 MHz
@@ -67,6 +68,8 @@ module tb_duplex;
       test = hce_make_path_test(name, env);
       if (test == null)
         test = hce_make_host_test(name, env);
+      if (test == null)
+        test = hce_make_noise_test(name, env);
       return test;
   endfunction
 

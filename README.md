@@ -39,11 +39,12 @@ The Duplex build (hce_duplex_top) is built and tested with these features:
   offset binary DAC format.
 - AXI4-Lite registers, 64-bit sample count, trigger timestamp, sticky status
   and interrupt.
+- Calibrated Gaussian noise per direction, each source with its own seed,
+  from a combined 64-bit LCG and order-5 MRG with leap-ahead and an
+  inverse-CDF transform accurate past 7 sigma.
 - A fixed latency of 41 clocks, readable in the LATENCY register.
 
-The noise source (hce_noise) is built and tested on its own, but its output
-is not yet connected, so the noise input of each combiner is zero in this
-build. Scenario playback, the scenario RAM and the Array build are not built.
+Scenario playback, the scenario RAM and the Array build are not built.
 
 ## Measured results
 
@@ -59,7 +60,9 @@ named beside it.
 | Noise power error at 2.0, 100 and 6,144 LSB rms (unit output, DAC rounding included) | 0.1 dB | +0.092, +0.002, +0.002 dB | `make noise-stats` |
 | Chi-square of 2^20 noise samples against the normal law, out to 5 sigma | pass at 0.001 | pass (p 0.11, 0.078, 0.075) | `make noise-stats` |
 | Noise sequence against its software model | bit exact, 2^20 values | bit exact, 2,187,184 values | `make unit-noise` |
-| Top-level tests, every DAC word compared with the reference model | all pass | 75 of 75 | `make test-top` |
+| Noise at both DAC outputs with no signal against the reference model | bit exact, 2^20 samples | bit exact, 2^20 samples an output | `make top-noise_bits` |
+| Noise power at the DAC, 2.0, 300 and 6,000 LSB rms | 0.1 dB | +0.094, -0.021, +0.005 dB (worse output) | `make top-noise_power` |
+| Top-level tests, every DAC word compared with the reference model | all pass | 78 of 78 | `make test-top` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
 
 Synthesis and timing of the full design have not been run yet.
@@ -69,12 +72,11 @@ Synthesis and timing of the full design have not been run yet.
 | Item | Reason |
 |---|---|
 | Scenario playback and scenario RAM not built | Their registers answer SLVERR and set PROG_ERR. |
-| Noise source not connected to the combiners | The reference model does not yet model noise at the DAC. |
 | Array build not built | It follows playback and the noise source. |
 | Full-size synthesis and timing not run | Not yet done, so no timing figure is claimed. |
 | Coverage and formal targets not in CI | They follow playback, whose proofs they hold. |
 | Top-level testbench under Verilator needs two local changes | The model must be built as a C library, and one tap controller checker property using `$past` of a testbench-driven wire fails there only. |
-| Noise power at the 2.0 LSB floor is +0.092 dB | Within 0.1 dB, but the DAC rounding alone costs 0.090 dB, so the margin is small. |
+| Noise power at the 2.0 LSB floor is +0.092 to +0.094 dB | Within 0.1 dB, but the DAC rounding alone costs 0.090 dB and 2^20 samples scatter by about 0.006 dB, so another seed could pass 0.1 dB. |
 | Mutant M12 waived | Reset value of a capture-queue mask that no reachable state reads (dv/mutants/waivers.tsv). |
 
 ## Documents
