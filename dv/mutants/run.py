@@ -50,6 +50,17 @@ def load_waivers():
     return rows
 
 
+def locate(lines, index, old):
+    """The drawn line, or the one line with the same text after an edit
+    above it has moved it."""
+    def code(line):
+        return line.split("//", 1)[0].strip()
+    if 0 <= index < len(lines) and code(lines[index]) == old:
+        return index
+    matches = [number for number, line in enumerate(lines) if code(line) == old]
+    return matches[0] if len(matches) == 1 else None
+
+
 def make_copy(row):
     target = WORK / row["id"]
     if target.exists():
@@ -63,8 +74,8 @@ def make_copy(row):
             shutil.copy2(source, target / item)
     path = target / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].split("//", 1)[0].strip() != row["old"]:
+    index = locate(lines, int(row["line"]) - 1, row["old"])
+    if index is None:
         return None
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
