@@ -85,8 +85,16 @@ module hce_noise_checker (
   // ---------------------------------------------------------------------------
   // Zero noise in reset, before the first start and at level zero
   // ---------------------------------------------------------------------------
+  // The first edge is not judged. With a random start state a reset net that
+  // starts low never falls, so the flops keep their start values until then.
+  logic judged = 1'b0;
+
+  always @(posedge clk) begin
+    judged <= 1'b1;
+  end
+
   a_zero_in_reset :
-  assert property (@(posedge clk) !rst_n |-> (noise_i == '0) && (noise_q == '0));
+  assert property (@(posedge clk) judged && !rst_n |-> (noise_i == '0) && (noise_q == '0));
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({noise_i, noise_q}));

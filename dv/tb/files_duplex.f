@@ -21,6 +21,8 @@ dv/checkers/hce_farrow_bank_checker.sv
 dv/checkers/hce_farrow_bank_bind.sv
 dv/checkers/hce_combiner_checker.sv
 dv/checkers/hce_combiner_bind.sv
+dv/checkers/hce_noise_checker.sv
+dv/checkers/hce_noise_bind.sv
 dv/checkers/hce_regs_checker.sv
 dv/checkers/hce_regs_bind.sv
 dv/checkers/hce_seq_checker.sv
