@@ -3,6 +3,7 @@
 # ============================================================================
 
 include tools/tools.mk
+include tools/synth.mk
 
 BUILD   := build
 SEED    ?= 1
@@ -10,7 +11,7 @@ JOBS    ?= $(shell nproc)
 UNITS   := delay_mem tap_ctrl farrow_bank combiner regs noise
 TOPS    := duplex
 
-.PHONY: all check lint test elab unit mutants
+.PHONY: all check lint test elab unit mutants synth
 
 all: check
 
