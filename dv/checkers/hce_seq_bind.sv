@@ -2,7 +2,12 @@
 // hce_seq_bind.sv  Binds the sequencer checker into hce_seq
 // ============================================================================
 
-bind hce_seq hce_seq_checker u_hce_seq_checker (
+bind hce_seq hce_seq_checker #(
+    .TAPS        (TAPS),
+    .TIME_WIDTH  (TIME_WIDTH),
+    .GROUP_MAX   (GROUP_MAX),
+    .BANK_RECORDS(BANK_RECORDS)
+) u_hce_seq_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .regs_count     (regs_count),
@@ -14,7 +19,39 @@ bind hce_seq hce_seq_checker u_hce_seq_checker (
     .seq_apply      (seq_apply),
     .seq_apply_lane (seq_apply_lane),
     .seq_ev_commit  (seq_ev_commit),
+    .seq_ev_late    (seq_ev_late),
     .pend_time      (pend_time_q),
+    .pend_armed     (pend_armed_q),
+    .pend_group     (pend_group_q),
+    .pend_late      (pend_late_q),
+    .pend_commit    (pend_commit_q),
+    .pend_live      (pend_live_q),
+    .pend_drain     (pend_drain_q),
+    .play_running   (u_play.running),
     .commit_accept  (commit_accept),
-    .cancel_drop    (cancel_drop)
+    .transfer       (transfer),
+    .group_time     (group_time),
+    .group_late     (group_late),
+    .cancel_drop    (cancel_drop),
+    .slot_kill      (slot_kill),
+    .slot_done      (slot_done_q),
+    .play_idle      (play_idle),
+    .stage_write    (stage_write),
+    .record_write   (record_write),
+    .stage_clear    (stage_clear),
+    .stage_fields   (stage_fields),
+    .stage_record   (stage_record),
+    .shadow_last    (shadow_last),
+    .group_start    (u_fetch.group_start),
+    .group_bank     (u_fetch.bank_q),
+    .group_first    (u_fetch.pointer_q),
+    .group_last     (u_fetch.last_index),
+    .group_overflow (u_fetch.overflow_s2),
+    .group_mask     (group_mask),
+    .fetch_req      (fetch_req),
+    .fetch_grant    (fetch_grant),
+    .fetch_record   (fetch_record),
+    .fetch_data     (fetch_data),
+    .fetch_active   (u_fetch.active_q),
+    .fetch_staged   (staged)
 );

@@ -1,27 +1,64 @@
 // ============================================================================
-// hce_seq_checker.sv  Commit port and host port assertions
+// hce_seq_checker.sv  Commit port, playback and host port assertions
 // ============================================================================
 
 module hce_seq_checker #(
     parameter int TAPS = 12,
     parameter int FIELD_WIDTH = 341,
+    parameter int TIME_WIDTH = 64,
+    parameter int GROUP_MAX = 12,
+    parameter int BANK_RECORDS = 128,
     parameter int STABLE_BEFORE = 8,
-    parameter int ACK_LIMIT = 4
+    parameter int ACK_LIMIT = 4,
+    parameter int APPLY_DELAY = 3,
+    parameter int FETCH_BOUND = 20
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic [                63:0] regs_count,
-    input logic                        host_req,
-    input logic                        host_ack,
-    input logic [TAPS*FIELD_WIDTH-1:0] seq_pend_fields,
-    input logic [            TAPS-1:0] seq_pend_mask,
-    input logic                        seq_pend_valid,
-    input logic                        seq_apply,
-    input logic [                 1:0] seq_apply_lane,
-    input logic                        seq_ev_commit,
-    input logic [                63:0] pend_time,
-    input logic                        commit_accept,
-    input logic                        cancel_drop
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic [          TIME_WIDTH-1:0] regs_count,
+    input logic                            host_req,
+    input logic                            host_ack,
+    input logic [    TAPS*FIELD_WIDTH-1:0] seq_pend_fields,
+    input logic [                TAPS-1:0] seq_pend_mask,
+    input logic                            seq_pend_valid,
+    input logic                            seq_apply,
+    input logic [                     1:0] seq_apply_lane,
+    input logic                            seq_ev_commit,
+    input logic                            seq_ev_late,
+    input logic [          TIME_WIDTH-1:0] pend_time,
+    input logic                            pend_armed,
+    input logic                            pend_group,
+    input logic                            pend_late,
+    input logic                            pend_commit,
+    input logic                            pend_live,
+    input logic                            pend_drain,
+    input logic                            play_running,
+    input logic                            commit_accept,
+    input logic                            transfer,
+    input logic [          TIME_WIDTH-1:0] group_time,
+    input logic                            group_late,
+    input logic                            cancel_drop,
+    input logic                            slot_kill,
+    input logic                            slot_done,
+    input logic                            play_idle,
+    input logic                            stage_write,
+    input logic                            record_write,
+    input logic                            stage_clear,
+    input logic [    TAPS*FIELD_WIDTH-1:0] stage_fields,
+    input logic [            TAPS*512-1:0] stage_record,
+    input logic [      2*BANK_RECORDS-1:0] shadow_last,
+    input logic                            group_start,
+    input logic                            group_bank,
+    input logic [$clog2(BANK_RECORDS)-1:0] group_first,
+    input logic [  $clog2(BANK_RECORDS):0] group_last,
+    input logic                            group_overflow,
+    input logic [                TAPS-1:0] group_mask,
+    input logic                            fetch_req,
+    input logic                            fetch_grant,
+    input logic [$clog2(BANK_RECORDS)-1:0] fetch_record,
+    input logic [                   511:0] fetch_data,
+    input logic                            fetch_active,
+    input logic                            fetch_staged
 );
 
   // The first edge is not judged. With a random start state a reset net that
@@ -31,6 +68,14 @@ module hce_seq_checker #(
   always @(posedge clk) begin
     judged <= 1'b1;
   end
+
+  localparam int CW = TIME_WIDTH - 2;
+
+  wire [CW-1:0] count_clock = regs_count[TIME_WIDTH-1:2];
+  wire [CW-1:0] pend_clock = pend_time[TIME_WIDTH-1:2];
+  wire [CW-1:0] group_clock = group_time[TIME_WIDTH-1:2];
+  wire pend_load = commit_accept | transfer;
+  wire slot_end = seq_apply | slot_done;
 
   // --------------------------------------------------------------------------
   // Apply pulse
@@ -48,84 +93,262 @@ module hce_seq_checker #(
   // Registered at E(floor(T / 4) + 2), so sampled with the count 4 * (floor(T / 4) + 3)
   a_apply_clock :
   assert property (@(posedge clk) disable iff (!rst_n || !judged)
-      seq_apply |-> regs_count[63:2] == pend_time[63:2] + 62'd3)
+      seq_apply |-> count_clock == pend_clock + CW'(APPLY_DELAY))
   else $fatal(1, "a_apply_clock");
   a_apply_lane :
   assert property (@(posedge clk) disable iff (!rst_n || !judged)
       seq_apply |-> seq_apply_lane == pend_time[1:0])
   else $fatal(1, "a_apply_lane");
+  a_late_not_applied :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      pend_armed && pend_late |-> !seq_pend_valid)
+  else $fatal(1, "a_late_not_applied");
+  a_late_completes :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      slot_done && pend_late |-> count_clock == pend_clock + CW'(APPLY_DELAY))
+  else $fatal(1, "a_late_completes");
 
   // --------------------------------------------------------------------------
-  // Pending set stability
+  // Pending set stability and atomicity
   // --------------------------------------------------------------------------
-  int unsigned stable_clocks;
+  // Edges from the load edge, so at the apply it counts the clocks the
+  // pending set has stood before the apply edge
+  int unsigned load_clocks;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stable_clocks <= 0;
-    end else if (!seq_pend_valid || !$stable(seq_pend_fields) || !$stable(seq_pend_mask) ||
-                 !$stable(pend_time)) begin
-      stable_clocks <= 0;
+      load_clocks <= 0;
+    end else if (pend_load) begin
+      load_clocks <= 0;
     end else begin
-      stable_clocks <= stable_clocks + 1;
+      load_clocks <= load_clocks + 1;
     end
   end
 
   a_pending_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !judged)
-      seq_apply |-> stable_clocks >= STABLE_BEFORE)
+      seq_apply |-> load_clocks >= STABLE_BEFORE)
   else $fatal(1, "a_pending_stable");
   a_no_change_while_pending :
-  assert property (@(posedge clk) disable iff (!rst_n || !judged)
-      seq_pend_valid && $past(seq_pend_valid) && !$past(commit_accept) |->
-      $stable(seq_pend_fields) && $stable(seq_pend_mask) && $stable(pend_time))
+  assert property (@(posedge clk) disable iff (!rst_n || !judged) pend_armed && $past(
+      pend_armed
+  ) && !$past(
+      pend_load
+  ) |-> $stable(
+      seq_pend_fields
+  ) && $stable(
+      seq_pend_mask
+  ) && $stable(
+      pend_time
+  ))
   else $fatal(1, "a_no_change_while_pending");
 
-  // --------------------------------------------------------------------------
-  // Order of commits
-  // --------------------------------------------------------------------------
-  int unsigned accepted;
-  int unsigned applied;
-  int unsigned dropped;
-  logic [63:0] last_applied_time;
-  logic any_applied;
+  // Every field of a masked tap comes from staging as it stood at the load
+  logic [TAPS*FIELD_WIDTH-1:0] fields_at_load;
+  always @(posedge clk) begin
+    fields_at_load <= stage_fields;
+  end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      accepted          <= 0;
-      applied           <= 0;
-      dropped           <= 0;
-      last_applied_time <= 64'd0;
-      any_applied       <= 1'b0;
-    end else begin
-      accepted <= accepted + commit_accept;
-      dropped  <= dropped + cancel_drop;
-      if (seq_apply) begin
-        applied           <= applied + 1;
-        last_applied_time <= pend_time;
-        any_applied       <= 1'b1;
+  genvar tap;
+  generate
+    for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_tap
+      a_fields_from_staging :
+      assert property (@(posedge clk) disable iff (!rst_n || !judged) $past(
+          pend_load
+      ) && seq_pend_mask[tap] |-> seq_pend_fields[tap*FIELD_WIDTH+:FIELD_WIDTH] ==
+          fields_at_load[tap*FIELD_WIDTH+:FIELD_WIDTH])
+      else $fatal(1, "a_fields_from_staging");
+    end
+  endgenerate
+
+  // Staging belongs to one writer at a time, and no group's staging is
+  // written by the host
+  a_staging_one_writer :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      !(stage_write && (record_write || stage_clear)))
+  else $fatal(1, "a_staging_one_writer");
+  a_host_staging_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged) stage_write |-> play_idle)
+  else $fatal(1, "a_host_staging_when_idle");
+
+
+  // --------------------------------------------------------------------------
+  // Group atomicity
+  // --------------------------------------------------------------------------
+  // A group is the records from its first up to the first LAST_GROUP, the
+  // mask is the taps they name, and each tap holds the last record naming
+  // it. The ghost keeps, per tap, the fetched record of the highest index.
+  localparam int RB = $clog2(BANK_RECORDS);
+  localparam logic [511:0] WORD_MASKS = {
+    32'hFFFF_FFFF,
+    32'hFFFF_FFFF,
+    32'hFFFF_FFFF,
+    32'hFFFF_FFFF,
+    32'h000F_FFFF,
+    32'h000F_FFFF,
+    32'h0000_FFFF,
+    32'hFFFF_FFFF,
+    32'hFFFF_FFFF,
+    32'hFFFF_FFFF,
+    32'hFFFF_FFFF,
+    32'hFFFF_FFFF,
+    32'hFFFF_FFFF,
+    32'h001F_FFFF,
+    32'hFFFF_FFFF,
+    32'hC00F_017F
+  };
+
+  logic expected_found;
+  logic [RB:0] expected_last;
+  always_comb begin
+    expected_found = 1'b0;
+    expected_last  = '0;
+    for (int i = GROUP_MAX - 1; i >= 0; i--) begin
+      if (int'(group_first) + i < BANK_RECORDS &&
+          shadow_last[int'(group_bank)*BANK_RECORDS+int'(group_first)+i]) begin
+        expected_found = 1'b1;
+        expected_last  = (RB + 1)'(int'(group_first) + i);
       end
     end
   end
 
-  a_accept_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || !judged) commit_accept |-> !seq_pend_valid)
-  else $fatal(1, "a_accept_when_idle");
-  a_apply_once :
+  a_group_extent :
   assert property (@(posedge clk) disable iff (!rst_n || !judged)
-      seq_apply |-> applied + dropped < accepted)
-  else $fatal(1, "a_apply_once");
-  a_apply_in_order :
+      group_start |-> (group_overflow == !expected_found) &&
+      (group_overflow || group_last == expected_last))
+  else $fatal(1, "a_group_extent");
+
+  logic data_phase;
+  logic [RB-1:0] data_record;
+  logic [TAPS-1:0] ghost_mask;
+  logic [RB-1:0] ghost_index[TAPS];
+  logic [511:0] ghost_record[TAPS];
+  wire [3:0] fetch_tap = fetch_data[19:16];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_phase <= 1'b0;
+      ghost_mask <= '0;
+    end else begin
+      data_phase  <= fetch_req & fetch_grant;
+      data_record <= fetch_record;
+      if (group_start) begin
+        ghost_mask <= '0;
+      end else if (data_phase && fetch_tap < TAPS) begin
+        if (!ghost_mask[fetch_tap] || data_record > ghost_index[fetch_tap]) begin
+          ghost_mask[fetch_tap]   <= 1'b1;
+          ghost_index[fetch_tap]  <= data_record;
+          ghost_record[fetch_tap] <= fetch_data & WORD_MASKS;
+        end
+      end
+    end
+  end
+
+  a_group_mask :
   assert property (@(posedge clk) disable iff (!rst_n || !judged)
-      seq_apply && any_applied |-> pend_time > last_applied_time)
-  else $fatal(1, "a_apply_in_order");
-  a_pending_ends :
+      transfer |-> group_mask == ghost_mask)
+  else $fatal(1, "a_group_mask");
+
+  generate
+    for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_ghost
+      a_group_record :
+      assert property (@(posedge clk) disable iff (!rst_n || !judged)
+          transfer && ghost_mask[tap] |-> stage_record[tap*512+:512] == ghost_record[tap])
+      else $fatal(1, "a_group_record");
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Order, uniqueness and loss
+  // --------------------------------------------------------------------------
+  logic [TIME_WIDTH-1:0] last_end_time;
+  logic any_end;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_end_time <= '0;
+      any_end       <= 1'b0;
+    end else if (slot_end) begin
+      last_end_time <= pend_time;
+      any_end       <= 1'b1;
+    end
+  end
+
+  // A slot holds a host commit or a group, a late slot is a group that is
+  // never applied, and a group not kept by a stop belongs to running playback
+  a_slot_kind :
   assert property (@(posedge clk) disable iff (!rst_n || !judged)
-      $fell(seq_pend_valid) |-> $past(seq_apply) || $past(cancel_drop))
-  else $fatal(1, "a_pending_ends");
+      pend_armed |-> (pend_commit || pend_group) && (!pend_late || (pend_group && !pend_commit)))
+  else $fatal(1, "a_slot_kind");
+  a_host_slot_live :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      pend_armed && !pend_group |-> pend_live)
+  else $fatal(1, "a_host_slot_live");
+  a_group_slot_owner :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      pend_armed && pend_group |-> pend_drain ? pend_live : play_running)
+  else $fatal(1, "a_group_slot_owner");
+
+  a_load_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged) pend_load |-> !pend_armed)
+  else $fatal(1, "a_load_when_free");
+  a_end_needs_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged) slot_end |-> pend_armed)
+  else $fatal(1, "a_end_needs_slot");
+  a_end_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged) slot_end |=> !pend_armed)
+  else $fatal(1, "a_end_once");
+  a_end_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      slot_end && any_end |-> pend_time > last_end_time)
+  else $fatal(1, "a_end_in_order");
+  a_slot_ends :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged) $fell(
+      pend_armed
+  ) |-> $past(
+      slot_end
+  ) || $past(
+      cancel_drop
+  ) || $past(
+      slot_kill
+  ))
+  else $fatal(1, "a_slot_ends");
   a_drop_only_pending :
-  assert property (@(posedge clk) disable iff (!rst_n || !judged) cancel_drop |-> seq_pend_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      cancel_drop || slot_kill |-> pend_armed)
   else $fatal(1, "a_drop_only_pending");
+  a_late_event :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      slot_done && pend_late |-> seq_ev_late)
+  else $fatal(1, "a_late_event");
+
+  // No pending commit or group outlives its clock
+  a_slot_not_stale :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      pend_armed |-> count_clock <= pend_clock + CW'(APPLY_DELAY))
+  else $fatal(1, "a_slot_not_stale");
+
+  // A group reaches the pending set early enough to be applied at its time
+  a_group_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      transfer && !group_late |-> group_clock >= count_clock + CW'(STABLE_BEFORE - 2))
+  else $fatal(1, "a_group_in_time");
+  a_late_group_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      transfer && group_late |-> group_clock >= count_clock + 1)
+  else $fatal(1, "a_late_group_in_time");
+
+  // A group is staged within FETCH_BOUND clocks of the start of its fetch
+  int unsigned fetch_age;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fetch_age <= 0;
+    else if (!fetch_active || fetch_staged) fetch_age <= 0;
+    else fetch_age <= fetch_age + 1;
+  end
+
+  a_fetch_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged) fetch_age < FETCH_BOUND)
+  else $fatal(1, "a_fetch_bound");
 
   // --------------------------------------------------------------------------
   // Host port

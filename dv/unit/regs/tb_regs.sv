@@ -38,9 +38,7 @@ module tb_regs;
   localparam bit [14:0] A_COMMIT_HI = 15'h0204;
   localparam bit [14:0] A_COMMIT_CTRL = 15'h0208;
   localparam bit [14:0] A_SEQ_STATE = 15'h020C;
-  localparam bit [14:0] A_PLAY_CTRL = 15'h0300;
   localparam bit [14:0] A_STAGE = 15'h1000;
-  localparam bit [14:0] A_SCEN = 15'h4000;
 
   // ==========================================================================
   // Clock, reset and the device
@@ -794,17 +792,6 @@ module tb_regs;
         A_OUT + 15'h64,
         A_SEQ_STATE
     };
-    bit [14:0] playback[] = '{
-        A_PLAY_CTRL,
-        15'h0304,
-        15'h0308,
-        15'h0310,
-        15'h0314,
-        A_SCEN,
-        15'h5FC0,
-        15'h7FFC
-    };
-
     foreach (unmapped[i]) begin
       expect_write(unmapped[i], $urandom, SLVERR);
       expect_read(unmapped[i], 0, SLVERR);
@@ -842,16 +829,6 @@ module tb_regs;
     expect_write(A_OUT + 15'h48, 32'h0000_0000, OKAY);
     expect_read(A_OUT + 15'h08, 32'h000D_0001);
     expect_write(A_STATUS, 32'h7FF, OKAY);
-
-    // Unbuilt playback refuses writes with PROG_ERR and reads with SLVERR
-    foreach (playback[i]) begin
-      expect_write(playback[i], 32'h1, SLVERR);
-      axi_read(A_STATUS);
-      if (last_rdata != (1 << ST_PROG_ERR)) $fatal(1, "playback refusal flags %h", last_rdata);
-      expect_write(A_STATUS, 32'h7FF, OKAY);
-      expect_read(playback[i], 0, SLVERR);
-      expect_read(A_STATUS, 0);
-    end
 
     // Write-only and trigger registers read zero and act on bit 0
     expect_write(A_OUT + 15'h0C, 32'h1, OKAY);
@@ -1089,17 +1066,19 @@ module tb_regs;
   // ==========================================================================
   bit traffic_done;
 
+  // Playback and the scenario RAM are left to the sequencer testbench, whose
+  // model follows them. Here they would start playback behind this model.
   function automatic bit [14:0] random_address();
     int pick = $urandom_range(0, 99);
-    if (pick < 20) return A_STAGE + 15'($urandom_range(0, 191) * 4);
-    if (pick < 24) return 15'h1300 + 15'($urandom_range(0, 63) * 4);
-    if (pick < 34) return A_COMMIT_LO + 15'($urandom_range(0, 3) * 4);
-    if (pick < 52) return A_OUT + 15'($urandom_range(0, 31) * 4);
-    if (pick < 68) return 15'($urandom_range(0, 15) * 4);
-    if (pick < 80) return A_STATUS + 15'($urandom_range(0, 2) * 4);
-    if (pick < 86) return A_PLAY_CTRL + 15'($urandom_range(0, 7) * 4);
-    if (pick < 90) return A_SCEN + 15'($urandom_range(0, 4095) * 4);
-    return 15'($urandom);
+    bit [14:0] address;
+    if (pick < 22) return A_STAGE + 15'($urandom_range(0, 191) * 4);
+    if (pick < 27) return 15'h1300 + 15'($urandom_range(0, 63) * 4);
+    if (pick < 38) return A_COMMIT_LO + 15'($urandom_range(0, 3) * 4);
+    if (pick < 58) return A_OUT + 15'($urandom_range(0, 31) * 4);
+    if (pick < 75) return 15'($urandom_range(0, 15) * 4);
+    if (pick < 88) return A_STATUS + 15'($urandom_range(0, 2) * 4);
+    do address = 15'($urandom); while (regs_model::playback_address(address & 15'h7FFC));
+    return address;
   endfunction
 
   function automatic bit [31:0] random_data(bit [14:0] addr);

@@ -1,0 +1,295 @@
+// ============================================================================
+// hce_seq_play.v  Playback state, bank ownership and group completion
+// ============================================================================
+
+module hce_seq_play #(
+    parameter TIME_WIDTH = 64
+) (
+    clk,
+    rst_n,
+    start_cmd,
+    arm_cmd,
+    stop_cmd,
+    bank_arm_cmd,
+    bank_arm_bank,
+    bank_arm_count,
+    command_count,
+    floor_outside,
+    regs_trig,
+    regs_trig_time,
+    slot_armed,
+    slot_group,
+    slot_time,
+    slot_bank,
+    slot_end_bank,
+    slot_last,
+    slot_drain,
+    slot_done,
+    fetch_staged,
+    fetch_overflow,
+    fetch_busy,
+    play_armed,
+    play_running,
+    play_idle,
+    owned,
+    count0,
+    count1,
+    start_time,
+    play_start,
+    fetch_run,
+    fetch_kill,
+    transfer,
+    transfer_drain,
+    take,
+    slot_mark_drain,
+    slot_kill,
+    play_leave,
+    ev_bank_free,
+    ev_play_end,
+    ev_underrun,
+    ev_overflow
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hce_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam TW = TIME_WIDTH;
+  localparam HW = TIME_WIDTH / 2;
+  localparam COUNT_BITS = 8;
+  localparam [HW-1:0] LEAD = HCE_COMMIT_LEAD;
+
+  // ---------------------------------------------------------------------------
+  // Playback states
+  // ---------------------------------------------------------------------------
+  localparam [1:0] PLAY_IDLE = 2'd0;
+  localparam [1:0] PLAY_ARMED = 2'd1;
+  localparam [1:0] PLAY_RUNNING = 2'd2;
+  localparam [1:0] PLAY_STOPPING = 2'd3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire start_cmd;
+  input wire arm_cmd;
+  input wire stop_cmd;
+  input wire bank_arm_cmd;
+  input wire bank_arm_bank;
+  input wire [COUNT_BITS-1:0] bank_arm_count;
+  input wire [TW-1:0] command_count;
+  input wire floor_outside;
+  input wire regs_trig;
+  input wire [TW-1:0] regs_trig_time;
+  input wire slot_armed;
+  input wire slot_group;
+  input wire [TW-1:0] slot_time;
+  input wire slot_bank;
+  input wire slot_end_bank;
+  input wire slot_last;
+  input wire slot_drain;
+  input wire slot_done;
+  input wire fetch_staged;
+  input wire fetch_overflow;
+  input wire fetch_busy;
+  output wire play_armed;
+  output wire play_running;
+  output wire play_idle;
+  output wire [1:0] owned;
+  output wire [COUNT_BITS-1:0] count0;
+  output wire [COUNT_BITS-1:0] count1;
+  output wire [TW-1:0] start_time;
+  output wire play_start;
+  output wire fetch_run;
+  output wire fetch_kill;
+  output wire transfer;
+  output wire transfer_drain;
+  output wire take;
+  output wire slot_mark_drain;
+  output wire slot_kill;
+  output wire play_leave;
+  output reg [1:0] ev_bank_free;
+  output reg ev_play_end;
+  output reg ev_underrun;
+  output reg ev_overflow;
+
+  reg [1:0] state_q;
+  reg [1:0] owned_q;
+  reg [COUNT_BITS-1:0] count_q[0:1];
+  reg [TW-1:0] arm_time_q[0:1];
+  reg [TW-1:0] start_q;
+  reg [TW-1:0] stop_count_q;
+
+  wire running = (state_q == PLAY_RUNNING);
+  wire stopping = (state_q == PLAY_STOPPING);
+  wire trigger_start = (state_q == PLAY_ARMED) & regs_trig & ~stop_cmd;
+
+  // ---------------------------------------------------------------------------
+  // Next bank armed in time
+  // ---------------------------------------------------------------------------
+  // The bank after the slot's bank goes on only if its arming write was
+  // accepted at a clock k with 4k + COMMIT_LEAD at most the completion
+  // sample. The compare runs every clock and counts only once its operands
+  // have been still for two clocks.
+  wire other_bank = ~slot_bank;
+  wire [TW-1:0] other_arm_time = arm_time_q[other_bank];
+
+  reg [HW:0] arm_diff_lo_s1;
+  reg [HW-1:0] arm_time_hi_s1;
+  reg [HW-1:0] slot_time_hi_s1;
+  reg arm_in_time_s2;
+  reg [1:0] arm_age_q;
+
+  wire [HW:0] arm_diff_hi = {1'b0, slot_time_hi_s1} - {1'b0, arm_time_hi_s1} -
+      {{HW{1'b0}}, arm_diff_lo_s1[HW]};
+
+  always @(posedge clk) begin
+    arm_diff_lo_s1 <= {1'b0, slot_time[HW-1:0]} - {1'b0, other_arm_time[HW-1:0]};
+    arm_time_hi_s1 <= other_arm_time[TW-1:HW];
+    slot_time_hi_s1 <= slot_time[TW-1:HW];
+    arm_in_time_s2  <= ~arm_diff_hi[HW] &
+        ~((arm_diff_hi == {(HW + 1) {1'b0}}) & (arm_diff_lo_s1[HW-1:0] < LEAD));
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_age_q <= 2'd0;
+    end else if (transfer || bank_arm_cmd) begin
+      arm_age_q <= 2'd0;
+    end else if (arm_age_q != 2'd3) begin
+      arm_age_q <= arm_age_q + 2'd1;
+    end
+  end
+
+  wire next_bank_ready = owned_q[other_bank] & arm_in_time_s2 & arm_age_q[1];
+
+  // ---------------------------------------------------------------------------
+  // Group completion
+  // ---------------------------------------------------------------------------
+  wire group_complete = slot_done & slot_group & ~slot_drain & running;
+  wire scenario_end = group_complete & slot_last;
+  wire bank_end = group_complete & slot_end_bank;
+  wire underrun = bank_end & ~slot_last & ~next_bank_ready;
+
+  // ---------------------------------------------------------------------------
+  // Transfer of the staged group into the pending slot
+  // ---------------------------------------------------------------------------
+  // A group waits for the slot to empty and for the completion of the one
+  // before it to be judged, so nothing moves in a clock that ends playback.
+  wire slot_free = ~slot_armed & ~slot_done;
+  wire overflow_stop = running & fetch_staged & fetch_overflow & slot_free;
+
+  assign transfer = (running | stopping) & fetch_staged & ~fetch_overflow & slot_free & ~stop_cmd;
+  assign transfer_drain = stopping;
+  assign take = transfer | overflow_stop | (stopping & fetch_staged & (fetch_overflow | slot_armed));
+
+  // ---------------------------------------------------------------------------
+  // Stop
+  // ---------------------------------------------------------------------------
+  // A group already in the slot is judged against the lead below. The group
+  // being fetched is dropped at once when the slot holds a group or when
+  // the completion floor lies outside the lead, because then it cannot be
+  // inside it. Otherwise its fetch finishes and it is judged in the slot.
+  wire stop_abort = ~running | slot_armed | floor_outside | ~fetch_busy;
+  wire stop_drain = running & ~stop_abort;
+  wire drain_done = stopping & ~fetch_busy;
+  wire play_end = stop_cmd | scenario_end | underrun | overflow_stop;
+
+  assign fetch_kill = (stop_cmd & stop_abort) | scenario_end | underrun | overflow_stop | drain_done;
+  assign play_leave = (state_q != PLAY_IDLE) & fetch_kill;
+  assign fetch_run = running | start_cmd | trigger_start;
+  assign play_start = start_cmd | trigger_start;
+  assign slot_mark_drain = stop_cmd & running & slot_armed & slot_group;
+
+  reg [HW:0] judge_lo_s1;
+  reg [HW-1:0] judge_slot_hi_s1;
+  reg [HW-1:0] judge_stop_hi_s1;
+  reg judge_outside_s2;
+  reg [1:0] judge_age_q;
+
+  wire [HW:0] judge_hi = {1'b0, judge_slot_hi_s1} - {1'b0, judge_stop_hi_s1} -
+      {{HW{1'b0}}, judge_lo_s1[HW]};
+
+  always @(posedge clk) begin
+    judge_lo_s1 <= {1'b0, slot_time[HW-1:0]} - {1'b0, stop_count_q[HW-1:0]};
+    judge_slot_hi_s1 <= slot_time[TW-1:HW];
+    judge_stop_hi_s1 <= stop_count_q[TW-1:HW];
+    judge_outside_s2 <= ~judge_hi[HW] &
+        ~((judge_hi == {(HW + 1) {1'b0}}) & (judge_lo_s1[HW-1:0] < LEAD));
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      judge_age_q <= 2'd0;
+    end else if (slot_mark_drain || transfer) begin
+      judge_age_q <= 2'd0;
+    end else if (judge_age_q != 2'd3) begin
+      judge_age_q <= judge_age_q + 2'd1;
+    end
+  end
+
+  assign slot_kill = slot_armed & slot_group & slot_drain & judge_outside_s2 & judge_age_q[1];
+
+  // ---------------------------------------------------------------------------
+  // State, banks and start time
+  // ---------------------------------------------------------------------------
+  wire [1:0] bank_return = {2{play_end}} | ({2{group_complete & (slot_end_bank | slot_last)}} &
+                                            {slot_bank, ~slot_bank});
+  wire [1:0] bank_arm = {bank_arm_cmd & bank_arm_bank, bank_arm_cmd & ~bank_arm_bank};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= PLAY_IDLE;
+      owned_q      <= 2'b00;
+      start_q      <= {TW{1'b0}};
+      stop_count_q <= {TW{1'b0}};
+      ev_bank_free <= 2'b00;
+      ev_play_end  <= 1'b0;
+      ev_underrun  <= 1'b0;
+      ev_overflow  <= 1'b0;
+    end else begin
+      ev_bank_free <= owned_q & bank_return;
+      ev_play_end  <= scenario_end;
+      ev_underrun  <= underrun;
+      ev_overflow  <= overflow_stop;
+      owned_q      <= (owned_q & ~bank_return) | bank_arm;
+
+      if (stop_cmd) begin
+        state_q      <= stop_drain ? PLAY_STOPPING : PLAY_IDLE;
+        stop_count_q <= command_count;
+      end else if (scenario_end || underrun || overflow_stop || drain_done) begin
+        state_q <= PLAY_IDLE;
+      end else if (start_cmd) begin
+        state_q <= PLAY_RUNNING;
+        start_q <= command_count;
+      end else if (arm_cmd) begin
+        state_q <= PLAY_ARMED;
+      end else if (trigger_start) begin
+        state_q <= PLAY_RUNNING;
+        start_q <= regs_trig_time;
+      end
+    end
+  end
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q[bank]    <= {COUNT_BITS{1'b0}};
+          arm_time_q[bank] <= {TW{1'b0}};
+        end else if (bank_arm[bank]) begin
+          count_q[bank]    <= bank_arm_count;
+          arm_time_q[bank] <= command_count;
+        end
+      end
+    end
+  endgenerate
+
+  assign play_armed   = (state_q == PLAY_ARMED);
+  assign play_running = running | stopping;
+  assign play_idle    = (state_q == PLAY_IDLE);
+  assign owned        = owned_q;
+  assign count0       = count_q[0];
+  assign count1       = count_q[1];
+  assign start_time   = start_q;
+
+endmodule
