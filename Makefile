@@ -8,7 +8,7 @@ include tools/synth.mk
 BUILD   := build
 SEED    ?= 1
 JOBS    ?= $(shell nproc)
-UNITS   := delay_mem tap_ctrl farrow_bank combiner regs noise
+UNITS   := delay_mem tap_ctrl farrow_bank combiner regs noise seq
 TOPS    := duplex
 
 .PHONY: all check lint test elab unit mutants synth
@@ -17,6 +17,7 @@ all: check
 
 include dv/model/model.mk
 include dv/tests.mk
+include dv/tests_array.mk
 include dv/accuracy/accuracy.mk
 include dv/accuracy/noise.mk
 
@@ -25,7 +26,7 @@ include dv/accuracy/noise.mk
 # ============================================================================
 
 # Every step runs, and the closing line counts the steps that passed.
-CHECK_STEPS := lint elab model-selftest unit test-top accuracy latency noise-stats mutants
+CHECK_STEPS := lint elab model-selftest unit test-top test-array accuracy latency noise-stats mutants
 
 check:
 	@mkdir -p $(BUILD)
@@ -73,24 +74,39 @@ mutants:
 	python3 dv/mutants/run.py --jobs $(JOBS)
 
 # ============================================================================
-# Lint and elaboration of the Duplex build
+# Lint and elaboration of the Duplex and Array builds
 # ============================================================================
 
 DUPLEX_TOP   := hce_duplex_top
 DUPLEX_F     := rtl/hce_duplex.f
+ARRAY_TOP    := hce_array_top
+ARRAY_F      := rtl/hce_array.f
+LINT_BUILDS  := DUPLEX ARRAY
 MODELS_F     := rtl/models/models.f
 MACRO_MODELS := $(filter %.v,$(shell cat $(MODELS_F) 2>/dev/null))
 MACROS       := $(basename $(notdir $(MACRO_MODELS)))
 LINT_WAIVERS := lint/verilator.vlt
 
-# Both linters run, and the target fails if either finds anything
+# Both builds must name the same units, and only their top files differ
+LIST_UNITS = grep -v -e '^//' -e '_top\.v$$' $(1)
+
+# Both linters run on both builds, and the target fails on any finding
 lint:
 	@status=0; \
-	$(call LINT_VLT_RUN,$(DUPLEX_TOP),$(DUPLEX_F) $(MODELS_F),$(LINT_WAIVERS)) || status=1; \
-	$(call LINT_SLANG_RUN,$(DUPLEX_TOP),$(DUPLEX_F) $(MODELS_F)) || status=1; \
+	if [ "$$($(call LIST_UNITS,$(DUPLEX_F)))" != "$$($(call LIST_UNITS,$(ARRAY_F)))" ]; then \
+	  echo "$(DUPLEX_F) and $(ARRAY_F) list different units"; status=1; \
+	fi; \
+	$(foreach build,$(LINT_BUILDS), \
+	echo "lint $($(build)_TOP)"; \
+	$(call LINT_VLT_RUN,$($(build)_TOP),$($(build)_F) $(MODELS_F),$(LINT_WAIVERS)) || status=1; \
+	$(call LINT_SLANG_RUN,$($(build)_TOP),$($(build)_F) $(MODELS_F)) || status=1;) \
 	exit $$status
 
 # The macros are kept as black boxes, so their models are not judged
 elab:
 	@test -n "$(MACROS)" || (echo "no macro models in $(MODELS_F)"; exit 1)
-	$(call ELAB_RUN,$(DUPLEX_TOP),$(DUPLEX_F),$(MACRO_MODELS),$(MACROS))
+	@status=0; \
+	$(foreach build,$(LINT_BUILDS), \
+	echo "elab $($(build)_TOP)"; \
+	$(call ELAB_RUN,$($(build)_TOP),$($(build)_F),$(MACRO_MODELS),$(MACROS)) || status=1;) \
+	exit $$status

@@ -1,0 +1,203 @@
+// ============================================================================
+// hce_array_checker.sv  Assertions at the Array top ports
+// ============================================================================
+
+module hce_array_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [14:0] s_axi_awaddr,
+    input logic        s_axi_awvalid,
+    input logic        s_axi_awready,
+    input logic [31:0] s_axi_wdata,
+    input logic [3:0]  s_axi_wstrb,
+    input logic        s_axi_wvalid,
+    input logic        s_axi_wready,
+    input logic [1:0]  s_axi_bresp,
+    input logic        s_axi_bvalid,
+    input logic        s_axi_bready,
+    input logic [14:0] s_axi_araddr,
+    input logic        s_axi_arvalid,
+    input logic        s_axi_arready,
+    input logic [31:0] s_axi_rdata,
+    input logic [1:0]  s_axi_rresp,
+    input logic        s_axi_rvalid,
+    input logic        s_axi_rready,
+    input logic        irq,
+    input logic [63:0] dac_0_i,
+    input logic [63:0] dac_0_q,
+    input logic [63:0] dac_1_i,
+    input logic [63:0] dac_1_q
+);
+
+  `include "hce_params.vh"
+
+  localparam int CountLimit = HCE_LATENCY + 3;
+  localparam logic [14:0] ScenarioBase = 15'h4000;
+
+  // --------------------------------------------------------------------------
+  // Clocks since rst_n rose
+  // --------------------------------------------------------------------------
+  // Sampled at E(x) the count is x + 2. The block serves AXI from a count of
+  // 2, and a DAC word seen at a count up to HCE_LATENCY + 2 was launched
+  // before E(L).
+  logic [7:0] since_release;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_release <= '0;
+    end else if (since_release < 8'(CountLimit)) begin
+      since_release <= since_release + 8'd1;
+    end
+  end
+
+  // Skip the first edge after time zero. Under a random start state a reset
+  // net that starts low never falls, so its flops hold their start values
+  // until that edge.
+  logic powered = 1'b0;
+
+  always_ff @(posedge clk) begin
+    powered <= 1'b1;
+  end
+
+  logic in_service;
+  logic dac_launched;
+
+  assign in_service   = rst_n && since_release >= 8'd2;
+  assign dac_launched = rst_n && since_release > 8'(HCE_LATENCY + 2);
+
+  // --------------------------------------------------------------------------
+  // Outstanding transfers
+  // --------------------------------------------------------------------------
+  logic [15:0] address_count;
+  logic [15:0] data_count;
+  logic [15:0] response_count;
+  logic [15:0] read_count;
+  logic [15:0] read_data_count;
+  logic        write_waiting;
+  logic        read_waiting;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      address_count   <= '0;
+      data_count      <= '0;
+      response_count  <= '0;
+      read_count      <= '0;
+      read_data_count <= '0;
+    end else begin
+      if (s_axi_awvalid && s_axi_awready) address_count <= address_count + 16'd1;
+      if (s_axi_wvalid && s_axi_wready) data_count <= data_count + 16'd1;
+      if (s_axi_bvalid && s_axi_bready) response_count <= response_count + 16'd1;
+      if (s_axi_arvalid && s_axi_arready) read_count <= read_count + 16'd1;
+      if (s_axi_rvalid && s_axi_rready) read_data_count <= read_data_count + 16'd1;
+    end
+  end
+
+  assign write_waiting = address_count != response_count && data_count != response_count;
+  assign read_waiting  = read_count != read_data_count;
+
+  // Unwritten scenario RAM words may read as unknown, because reset does not
+  // clear the RAM, so reads from it are not checked for known data.
+  logic [14:0] read_address;
+
+  always_ff @(posedge clk) begin
+    if (s_axi_arvalid && s_axi_arready) read_address <= s_axi_araddr;
+  end
+
+  // --------------------------------------------------------------------------
+  // Reset and first clocks
+  // --------------------------------------------------------------------------
+  a_quiet_in_reset :
+  assert property (@(posedge clk)
+      powered && !in_service |-> !s_axi_awready && !s_axi_wready && !s_axi_arready
+                                 && !s_axi_bvalid && !s_axi_rvalid && irq == 1'b0)
+  else $error("AXI ready, valid or irq asserted before E(0)");
+
+  a_master_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axi_awvalid && !s_axi_wvalid && !s_axi_arvalid)
+  else $error("AXI request valid while rst_n is low");
+
+  a_dac_0_zero_before_latency :
+  assert property (@(posedge clk) powered && !dac_launched |-> dac_0_i == '0 && dac_0_q == '0)
+  else $error("output 0 DAC word launched before E(L) is not zero");
+
+  a_dac_1_zero_before_latency :
+  assert property (@(posedge clk) powered && !dac_launched |-> dac_1_i == '0 && dac_1_q == '0)
+  else $error("output 1 DAC word launched before E(L) is not zero");
+
+  // --------------------------------------------------------------------------
+  // Write channels
+  // --------------------------------------------------------------------------
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(s_axi_awaddr))
+  else $error("AWVALID dropped or AWADDR changed before AWREADY");
+
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(s_axi_wdata)
+                                         && $stable(s_axi_wstrb))
+  else $error("WVALID dropped or W payload changed before WREADY");
+
+  a_b_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(s_axi_bresp))
+  else $error("BVALID dropped or BRESP changed before BREADY");
+
+  a_b_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid |-> write_waiting)
+  else $error("BVALID without an accepted write");
+
+  a_bresp_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_bvalid |-> s_axi_bresp == 2'b00 || s_axi_bresp == 2'b10)
+  else $error("BRESP neither OKAY nor SLVERR");
+
+  // --------------------------------------------------------------------------
+  // Read channels
+  // --------------------------------------------------------------------------
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(s_axi_araddr))
+  else $error("ARVALID dropped or ARADDR changed before ARREADY");
+
+  a_r_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(s_axi_rdata)
+                                         && $stable(s_axi_rresp))
+  else $error("RVALID dropped or R payload changed before RREADY");
+
+  a_r_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> read_waiting)
+  else $error("RVALID without an accepted read");
+
+  a_r_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid && read_address < ScenarioBase |-> !$isunknown(s_axi_rdata))
+  else $error("read data unknown");
+
+  a_rresp_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid |-> s_axi_rresp == 2'b00 || s_axi_rresp == 2'b10)
+  else $error("RRESP neither OKAY nor SLVERR");
+
+  a_handshake_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({s_axi_awready, s_axi_wready, s_axi_bvalid, s_axi_arready, s_axi_rvalid}))
+  else $error("AXI ready or valid output unknown");
+
+  // --------------------------------------------------------------------------
+  // Interrupt and outputs
+  // --------------------------------------------------------------------------
+  a_irq_known :
+  assert property (@(posedge clk) powered |-> !$isunknown(irq))
+  else $error("irq unknown");
+
+  a_dac_0_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({dac_0_i, dac_0_q}))
+  else $error("output 0 DAC word unknown");
+
+  a_dac_1_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({dac_1_i, dac_1_q}))
+  else $error("output 1 DAC word unknown");
+
+endmodule
