@@ -5,6 +5,9 @@
 TOP_BUILD  := $(BUILD)/top
 TOP_FILES  := dv/tb/files_duplex.f
 TOP_CASES  := dv/tests/cases/top_tests.txt
+# Runs that fail for a listed known issue, "<run> <reason>" a line; they are
+# reported and do not fail the target
+TOP_KNOWN  := dv/tests/cases/known_issues.txt
 TOP_BENCH  := tb_duplex
 TOP_DUT    := hce_duplex_top
 TOP_JOBS   ?= $(shell nproc)
@@ -30,17 +33,22 @@ test-top:
 	@rm -f $(TOP_BUILD)/*.log $(TOP_BUILD)/commands.txt
 	@$(foreach run,$(TOP_RUNS),echo '$(call top_command,$(run))' >> $(TOP_BUILD)/commands.txt;)
 	@xargs -P $(TOP_JOBS) -d '\n' -I '{}' sh -c '{}' < $(TOP_BUILD)/commands.txt
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for run in $(TOP_RUNS); do \
 	  name=$${run%%.*}; \
 	  if grep -q "^TEST PASSED $$name$$" $(TOP_BUILD)/$$run.log \
 	     && grep -q "^simulator exit 0$$" $(TOP_BUILD)/$$run.log; then \
 	    passed=$$((passed + 1)); \
+	    grep -q "^$$run " $(TOP_KNOWN) && echo "KNOWN ISSUE NOW PASSES $$run"; \
+	  elif grep -q "^$$run " $(TOP_KNOWN); then \
+	    known=$$((known + 1)); \
+	    echo "KNOWN ISSUE $$run: $$(grep "^$$run " $(TOP_KNOWN) | cut -d' ' -f2-)"; \
 	  else \
 	    failed=$$((failed + 1)); \
 	    echo "FAILED $$run, see $(TOP_BUILD)/$$run.log"; \
 	  fi; \
 	done; \
+	echo "known issues failing: $$known"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 

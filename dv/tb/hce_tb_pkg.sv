@@ -14,6 +14,7 @@ package hce_tb_pkg;
   // Reference model
   // ==========================================================================
   localparam int HCE_MODEL_DUPLEX = 0;
+  localparam int HCE_MODEL_ARRAY  = 1;
   localparam int HCE_RESP_OKAY    = 0;
   localparam int HCE_RESP_SLVERR  = 2;
 
@@ -35,6 +36,10 @@ package hce_tb_pkg;
   import "DPI-C" function void hce_model_set_bresp_tracking(input int on);
   import "DPI-C" function void hce_model_bresp(input longint k);
   import "DPI-C" function int  hce_model_write_decided();
+
+  // Scenario RAM and playback are built. A test can still select the
+  // earlier refusing model through hce_env.playback_built.
+  localparam int  HCE_PLAYBACK_BUILT = 1;
 
   localparam int  HCE_PRINT_LIMIT  = 10;
   localparam real HCE_TOLERANCE    = 0.01;
@@ -480,7 +485,7 @@ package hce_tb_pkg;
       scoreboard.abandoned++;
     endfunction
 
-    function void reset();
+    virtual function void reset();
       abandon(write_item);
       abandon(read_item);
       write_item = null;
@@ -514,7 +519,7 @@ package hce_tb_pkg;
     endtask
 
     // Handshakes seen at edge k, writes before reads
-    function void sample(longint k, bit active);
+    virtual function void sample(longint k, bit active);
       hce_axi_item item;
       int          data;
       int          mask;
@@ -628,7 +633,7 @@ package hce_tb_pkg;
 
     // Values for the next edge. AXI valids start at k = -1 at the earliest,
     // so that the first handshake can complete at E(0).
-    function void drive(longint k, bit ready);
+    virtual function void drive(longint k, bit ready);
       hce_axi_item item;
       bit          valid;
 
@@ -732,7 +737,7 @@ package hce_tb_pkg;
       return item;
     endfunction
 
-    function bit busy();
+    virtual function bit busy();
       return write_item != null || read_item != null || write_queue.size() != 0
              || read_queue.size() != 0;
     endfunction
@@ -794,11 +799,13 @@ package hce_tb_pkg;
     bit                   capture;
     hce_dac_word_t        captured[2][$];
     int unsigned          printed;
+    string                port_name[2];
 
     function new(virtual hce_duplex_if vif, hce_scoreboard scoreboard, int latency);
       this.vif = vif;
       this.scoreboard = scoreboard;
       this.latency = latency;
+      port_name = '{"dac_b", "dac_a"};
     endfunction
 
     function void reset();
@@ -825,7 +832,7 @@ package hce_tb_pkg;
       printed++;
       if (printed <= HCE_PRINT_LIMIT)
         $error("DAC mismatch: output %0d (%s) clock %0d word %0d lane %0d %s expected 0x%04h seen %s",
-               port, (port == 0) ? "dac_b" : "dac_a", k, k - 1 - latency, lane, part,
+               port, port_name[port], k, k - 1 - latency, lane, part,
                expected_code & 'hFFFF,
                (seen_code == 32'h7FFF_FFFF) ? "x" : $sformatf("0x%04h", seen_code & 'hFFFF));
     endfunction
@@ -970,22 +977,33 @@ package hce_tb_pkg;
     hce_irq_checker       irq;
     hce_watchdog          watchdog;
     int                   latency;
+    int                   playback_built;
     event                 stepped;
     hce_axi_item          first_write[$];
     hce_axi_item          first_read[$];
+    int                   build;
 
-    function new(virtual hce_duplex_if vif);
+    // The Array build carries adc on adc_a, dac_0 on dac_b and dac_1 on
+    // dac_a. Its one input serves both outputs, so adc[1] is adc[0].
+    function new(virtual hce_duplex_if vif, int build = HCE_MODEL_DUPLEX);
       this.vif = vif;
+      this.build = build;
       latency = hce_model_latency();
       scoreboard = new();
       timebase = new();
       adc[0] = new(vif, 0);
-      adc[1] = new(vif, 1);
+      if (build == HCE_MODEL_ARRAY)
+        adc[1] = adc[0];
+      else
+        adc[1] = new(vif, 1);
       axi = new(vif, scoreboard);
       trigger = new(vif);
       dac = new(vif, scoreboard, latency);
+      if (build == HCE_MODEL_ARRAY)
+        dac.port_name = '{"dac_0", "dac_1"};
       irq = new(vif, scoreboard);
       watchdog = new(400000);
+      playback_built = HCE_PLAYBACK_BUILT;
     endfunction
 
     function longint k();
@@ -1021,20 +1039,22 @@ package hce_tb_pkg;
         trigger.reset();
       end
       if (timebase.k == 0) begin
-        hce_model_set_playback(0);
+        hce_model_set_playback(playback_built);
         hce_model_set_bresp_tracking(1);
-        hce_model_reset(HCE_MODEL_DUPLEX);
+        hce_model_reset(build);
       end
       if (timebase.active) begin
         adc[0].to_model(timebase.k);
-        adc[1].to_model(timebase.k);
+        if (build != HCE_MODEL_ARRAY)
+          adc[1].to_model(timebase.k);
       end
       axi.sample(timebase.k, timebase.active);
       trigger.sample(timebase.k, timebase.active);
       dac.sample(timebase.k, timebase.active, timebase.total_clocks == 1);
       irq.sample(timebase.k, timebase.active, timebase.total_clocks == 1);
       adc[0].drive(timebase.k, timebase.k >= -1);
-      adc[1].drive(timebase.k, timebase.k >= -1);
+      if (build != HCE_MODEL_ARRAY)
+        adc[1].drive(timebase.k, timebase.k >= -1);
       if (timebase.in_reset)
         axi.idle();
       else

@@ -408,7 +408,8 @@ package hce_tests_host_pkg;
                        $sformatf("COUNT_LO 0x%08h at clock %0d", item.rdata, item.accept_k));
       expect_read(HCE_REG_COUNT_HI, 0, '1, HCE_OKAY, "COUNT_HI");
       expect_read(HCE_REG_ID, HCE_ID_VALUE, '1, HCE_OKAY, "ID");
-      expect_read(HCE_REG_CONFIG, 32'h0000_0C00, 32'h0000_FF0F, HCE_OKAY, "CONFIG");
+      expect_read(HCE_REG_CONFIG, 32'h0000_0C00 | 32'(env.build), 32'h0000_FF0F, HCE_OKAY,
+                  "CONFIG");
       expect_read(HCE_REG_LATENCY, 41, '1, HCE_OKAY, "LATENCY");
       expect_read(HCE_REG_COMMIT_LEAD, 64, '1, HCE_OKAY, "COMMIT_LEAD");
       expect_read(HCE_REG_S_MIN, 128, '1, HCE_OKAY, "S_MIN");
@@ -650,55 +651,6 @@ package hce_tests_host_pkg;
   endclass
 
   // ==========================================================================
-  // playback_refused: scenario RAM and playback registers in this release
-  // ==========================================================================
-  class hce_test_playback_refused extends hce_host_test;
-    function new(hce_env env);
-      super.new("playback_refused", env);
-    endfunction
-
-    task refused(bit [14:0] addr, bit [31:0] data, string what);
-      hce_axi_item item;
-      write(addr, data, item);
-      scoreboard.check(item.resp == HCE_SLVERR, $sformatf("%s refused", what));
-      expect_status(HCE_ST_PROG_ERR, 1, what);
-      clear_status();
-    endtask
-
-    task body();
-      hce_axi_item item;
-      bit [31:0]   value;
-      longint      time_value;
-
-      read_config();
-      random_tones(0);
-      random_tones(1);
-      for (int index = 0; index < 6; index++)
-        refused(15'(HCE_REG_SCEN_BASE + 'h40 * $urandom_range(255) + 4 * $urandom_range(15)),
-                $urandom, "scenario RAM write");
-      refused(HCE_REG_BANK0_ARM, 1, "BANK0_ARM");
-      refused(HCE_REG_BANK1_ARM, 128, "BANK1_ARM");
-      refused(HCE_REG_PLAY_CTRL, 1, "playback start");
-      refused(HCE_REG_PLAY_CTRL, 2, "playback arm");
-      for (int index = 0; index < 4; index++)
-        read(15'(HCE_REG_SCEN_BASE + 'h40 * $urandom_range(255) + 4 * $urandom_range(15)), item);
-      write(HCE_REG_PLAY_CTRL, 4, item);
-      read_data(HCE_REG_SEQ_STATE, value);
-      scoreboard.check(value == 0, $sformatf("SEQ_STATE 0x%08h", value));
-      read_data(HCE_REG_START_LO, value);
-      scoreboard.check(value == 0, "START_LO stays 0");
-
-      // Host commits still work
-      capture(1);
-      stage(9, fixed_tap(mu_delay($urandom_range(100), $urandom_range(16'hFFFF)), 7000, -2000,
-                         $urandom));
-      time_value = plan(64, $urandom_range(3));
-      commit_ok(time_value, 12'h200);
-      ideal_window(time_value - 40, time_value + 400, "host commit after refused playback");
-    endtask
-  endclass
-
-  // ==========================================================================
   // random: random commits and register traffic
   // ==========================================================================
   typedef enum int {
@@ -880,7 +832,6 @@ package hce_tests_host_pkg;
     hce_test_reset_traffic    reset_traffic;
     hce_test_registers        registers;
     hce_test_trigger          trigger;
-    hce_test_playback_refused playback_refused;
     hce_test_random           random;
     case (name)
       "commit_late": begin
@@ -902,10 +853,6 @@ package hce_tests_host_pkg;
       "trigger": begin
         trigger = new(env);
         return trigger;
-      end
-      "playback_refused": begin
-        playback_refused = new(env);
-        return playback_refused;
       end
       "random": begin
         random = new(env);

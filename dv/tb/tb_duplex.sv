@@ -10,6 +10,7 @@ module tb_duplex;
   import hce_tests_path_pkg::*;
   import hce_tests_host_pkg::*;
   import hce_tests_noise_pkg::*;
+  import hce_tests_play_pkg::*;
 
   // --------------------------------------------------------------------------
   // Clock, 450 MHz
@@ -70,6 +71,8 @@ module tb_duplex;
         test = hce_make_host_test(name, env);
       if (test == null)
         test = hce_make_noise_test(name, env);
+      if (test == null)
+        test = hce_make_play_test(name, env);
       return test;
   endfunction
 
