@@ -531,12 +531,14 @@ package hce_tests_path_pkg;
       time_value = plan(64 + 40, $urandom_range(3));
       record = ramp_tap(1, time_value, 5000, -3000, 4000);
       stage(1, record);
+      time_value = ensure_lead(time_value);
       commit_ok(time_value, 12'h002);
       last_time = time_value;
       wait_applied();
       time_value = plan(64 + 200, $urandom_range(3));
       record = ramp_tap(1, time_value, -2000, 1000, 700);
       stage(1, record);
+      time_value = ensure_lead(time_value);
       commit_ok(time_value, 12'h002);
       ideal_window(last_time, time_value + 3000, "ramp restarted mid-way");
     endtask
