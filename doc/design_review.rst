@@ -17,39 +17,43 @@ target.
 
 The findings are listed in the following table.
 
-==  ============================================  ========  =========================================  =================================
+==  ============================================  ========  =========================================  ====================================
 ID  Failing case                                  Severity  Fix                                        Covered by
-==  ============================================  ========  =========================================  =================================
-R1  A commit in lane 1, 2 or 3 that moves a       high      A 64-sample block read per tap and clock   delay_jump, random, unit tap_ctrl
-    delay far needs two windows in one clock                covering this and the next clock, and a
+==  ============================================  ========  =========================================  ====================================
+R1  A commit in lane 1, 2 or 3 that moves a       high      A 64-sample block read per tap and clock   delay_jump, random, unit tap_ctrl,
+    delay far needs two windows in one clock                covering this and the next clock, and a    array offset_commit
                                                             previous-block register for the lanes
                                                             before the commit lane
-R2  A rate-only or frequency-only commit had no   high      Base rule: lane j takes the loaded or      partial, unit tap_ctrl
-    defined value for its own lane                          the old lane-j value, later lanes
-                                                            advance by the new rate
-R3  Host and sequencer shared the staging set     high      The sequencer owns staging and pending     Not built yet (playback); rule in
-                                                            from arming to the end of playback         the specification, section 8.2
+R2  A rate-only or frequency-only commit had no   high      Base rule: lane j takes the loaded or the  partial, unit tap_ctrl
+    defined value for its own lane                          old lane-j value, later lanes advance by
+                                                            the new rate
+R3  Host and sequencer shared the staging set     high      The sequencer owns staging and pending     play_ownership, unit seq, make
+                                                            from arming to the end of playback, and    formal
+                                                            starting clears staging
 R4  The 13.40 accumulator wrapped through the     high      Saturation inside the loop at both         clamp, unit tap_ctrl
     clamp bounds                                            bounds, per-lane sums clamped
-R5  An 8,192-sample ring could not hold an        high      8,192 samples in macros plus a flop head   max_delay, unit delay_mem
-    8,192-sample response                                   buffer, the whole range readable
-R6  Underrun and lateness depended on the fetch   high      Rules stated in sample times only          commit_late (host commits);
-    timing                                                                                             playback not built yet
-R7  Noise power missed 0.1 dB below 1.9 LSB rms   low       Smallest nonzero level 2 LSB rms, lower    registers (refusal), make
-                                                            writes refused                             noise-stats (power at 2.0)
-R8  Playback cannot be sustained at the burst     low       Sustained rate stated as the refill        Not built yet (playback)
-    spacing                                                 bound, S_MIN bounds bursts only
-C1  A group after a late group passes the         high      A lateness limit that grows by S_MIN on    Not built yet; rule in the
-    lateness test although its time has gone                a late group                               specification, section 8.3
-C2  Playback never ends when the last group of a  high      A late group completes at its limit and    Not built yet; rule in the
-    bank or of the scenario is late                         runs the end-of-bank checks                specification, section 8.4
+R5  An 8,192-sample ring could not hold an        high      8,192 samples in macros plus a flop head   max_delay (both builds), unit
+    8,192-sample response                                   buffer, the whole range readable           delay_mem
+R6  Underrun and lateness depended on the fetch   high      Rules stated in sample times only          commit_late, play_late, unit seq
+    timing
+R7  Noise power missed 0.1 dB below 1.9 LSB rms   low       Smallest nonzero level 2 LSB rms, lower    registers (refusal), noise_power,
+                                                            writes refused                             make noise-stats
+R8  Playback cannot be sustained at the burst     low       Sustained rate stated as the refill        play_swaps (fails, known issue),
+    spacing                                                 bound, S_MIN bounds bursts only. The       play_underrun
+                                                            register unit takes a sequencer write
+                                                            every 7 clocks, so the stated rate is not
+                                                            met yet
+C1  A group after a late group passes the         high      A lateness limit that grows by S_MIN on a  play_late, unit seq
+    lateness test although its time has gone                late group
+C2  Playback never ends when the last group of a  high      A late group completes at its limit and    play_late, play_underrun, unit seq
+    bank or of the scenario is late                         runs the end-of-bank checks
 C3  A commit loading a delay near a bound wraps   high      Saturation in the commit clock decided     clamp, unit tap_ctrl
     the accumulator                                         from the new base and step, precomputed
                                                             while the commit is pending
-C4  Playback can start while a host commit        high      Start or arm refused with BUSY while a     Not built yet; rule in the
-    occupies the pending set                                host commit is pending                     specification, section 8.2
-C5  An 8-tap Farrow filter misses -50 dB at the   high      Designed for the peak error over every     make accuracy (tones at +-0.3 fs
-    band edge                                               in-band tone and fraction, W = 10, M = 4   and 0.295 fs)
-C6  A pending commit or armed playback can be     medium    Cancel of a host commit and stop of        busy_cancel; stop not built yet
+C4  Playback can start while a host commit        high      Start or arm refused with BUSY while a     play_ownership, unit seq
+    occupies the pending set                                host commit is pending
+C5  An 8-tap Farrow filter misses -50 dB at the   high      Designed for the peak error over every     make accuracy (tones at +-0.3 fs and
+    band edge                                               in-band tone and fraction, W = 10, M = 4   0.295 fs)
+C6  A pending commit or armed playback can be     medium    Cancel of a host commit and stop of        busy_cancel, play_stop, unit seq
     left only by reset                                      playback, both bounded by the commit lead
-==  ============================================  ========  =========================================  =================================
+==  ============================================  ========  =========================================  ====================================
