@@ -20,13 +20,14 @@ include dv/tests.mk
 include dv/tests_array.mk
 include dv/accuracy/accuracy.mk
 include dv/accuracy/noise.mk
+include formal/formal.mk
 
 # ============================================================================
 # Continuous integration
 # ============================================================================
 
 # Every step runs, and the closing line counts the steps that passed.
-CHECK_STEPS := lint elab model-selftest unit test-top test-array accuracy latency noise-stats mutants
+CHECK_STEPS := lint elab model-selftest unit test-top test-array accuracy latency noise-stats formal mutants
 
 check:
 	@mkdir -p $(BUILD)

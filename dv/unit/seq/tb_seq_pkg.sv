@@ -78,7 +78,7 @@ package tb_seq_pkg;
   } group_t;
 
   // --------------------------------------------------------------------------
-  // Record helpers
+  // Record functions
   // --------------------------------------------------------------------------
   function automatic bit [31:0] word_mask(int word);
     case (word)
