@@ -155,6 +155,15 @@ are stable from at least 8 clocks before that edge until the edge after it, so
 the tap controller can precompute from them. Pending commits never come closer
 together than COMMIT_LEAD samples.
 
+The scenario RAM is two hce_ram_1r1w instances of 128 records of 512 bits,
+one per bank. A host write of one word is a read-modify-write of its record,
+which is safe because the host writes only banks it owns and the fetch reads
+only banks the sequencer owns. The fetch reads the last record of a group
+first, so the group time is known after one read, and a group of n records is
+staged max(n + 2, 9) clocks after its fetch starts. A LAST_GROUP shadow bit per
+record lets arming check the last record without a RAM read. A host access to
+the RAM is answered in 3 clocks, or 4 when a fetch holds the port.
+
 hce_tap_ctrl
 ------------
 

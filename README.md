@@ -70,6 +70,7 @@ simulation figures come from the RTL in the simulator.
 | Duplex top-level runs, every DAC word compared with the reference model | all pass | 96 pass, 2 fail as a known issue | `make test-top` |
 | Array top-level runs, both outputs compared with the reference model | all pass | 68 of 68 | `make test-array` |
 | Relative phase and delay between the Array outputs | within tolerance | 0.096 degree and 0.12 ps worst over 4 seeds | `make test-array` (relative_phase) |
+| Sequencer proofs at small sizes: commit order, atomicity, nothing lost or applied twice, group staging within 16 clocks | pass | pass: k-induction depth 12, three unbounded (PDR), one bounded to depth 80, cover reached | `make formal` |
 | Mutants killed or proved equivalent | 34 rows, at most 2 waived | 31 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack, Duplex, ASAP7 slow corner, 450 MHz | 0 ps | -297 ps (timing report), -59 ps (layout estimate) | `make synth` |
 | Duplex cells and area after synthesis | | 2.74 M cells, 519,602 registers, 579,527 um2, 592 macros | `make synth` |
@@ -84,7 +85,8 @@ simulation figures come from the RTL in the simulator.
 | Array build not synthesized | Only the Duplex build is synthesized. |
 | Noise power at the 2.0 LSB floor is +0.092 to +0.094 dB | Within 0.1 dB, but the DAC rounding alone costs 0.090 dB and 2^20 samples scatter by about 0.006 dB, so another seed could pass 0.1 dB. |
 | Mutants M12 and M32 waived | Reset values that no reachable state reads (dv/mutants/waivers.tsv). |
-| Line and branch coverage and the formal proofs not in CI | The coverage run under Verilator and the proofs of the sequencer are not finished. |
+| Line and branch coverage not in CI | The coverage run under Verilator is not finished. |
+| One sequencer property is bounded | That a group reaches the pending set in time is proved to depth 80 only, because the unbounded proof did not finish in 20 minutes, and the k-induction proof of the other commit properties (depth 12) assumes it. |
 
 ## Documents
 
@@ -100,9 +102,10 @@ simulation figures come from the RTL in the simulator.
 
 `make check` runs lint and the elaboration check on both builds, the
 reference model's self-test, the unit tests, the Duplex and Array top-level
-tests, the accuracy, latency and noise measurements and the mutants. It is the command that continuous integration runs. Single steps
+tests, the accuracy, latency and noise measurements, the formal proofs of the
+sequencer and the mutants. It is the command that continuous integration runs. Single steps
 are `make lint`, `make elab`, `make unit`, `make test-top`, `make test-array`,
 `make accuracy`, `make latency`, `make noise-stats` and `make mutants`, and a
 single top-level test is `make top-<name>` or `make array-<name>`. `make synth`
 runs outside CI. The tests need the simulator, Verilator, slang, Python 3 with
-NumPy and SciPy, and Yosys with eqy.
+NumPy and SciPy, and Yosys with SymbiYosys and eqy.
