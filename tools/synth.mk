@@ -1,15 +1,21 @@
 # ============================================================================
-# synth.mk  Full-size synthesis and timing of the Duplex build
+# synth.mk  Full-size synthesis and timing of either build or one unit
 # ============================================================================
 
-SYNTH_DIR      = $(BUILD)/synth
-SYNTH_SDC      := syn/hce_duplex.sdc
+# SYNTH_BUILD selects the build (DUPLEX or ARRAY). A unit is synthesized
+# alone by naming its top, a file list and syn/hce_unit.sdc, with the modules
+# inside it to keep in SYNTH_UNITS.
+SYNTH_BUILD    ?= DUPLEX
+SYNTH_TOP      ?= $($(SYNTH_BUILD)_TOP)
+SYNTH_F        ?= $($(SYNTH_BUILD)_F)
+SYNTH_DIR       = $(BUILD)/synth/$(SYNTH_TOP)
+SYNTH_SDC      ?= syn/hce_top.sdc
 SYNTH_RESET    := rst_n
 SYNTH_THREADS  ?= $(JOBS)
 SYNTH_FAMILIES ?= 200
 
 # Top-level units, each kept whole for per-unit counts and slack
-SYNTH_UNITS    := hce_reset_sync hce_regs hce_seq hce_tap_ctrl hce_delay_mem hce_noise \
+SYNTH_UNITS    ?= hce_reset_sync hce_regs hce_seq hce_tap_ctrl hce_delay_mem hce_noise \
                   hce_farrow_bank hce_combiner
 
 # ----------------------------------------------------------------------------
@@ -48,7 +54,7 @@ synth:
 	rm -rf $(SYNTH_DIR)
 	mkdir -p $(SYNTH_DIR)
 	TMPDIR=/tmp gatesyn tools/synth.tcl \
-	  -top $(DUPLEX_TOP) -files $(DUPLEX_F) -sdc $(SYNTH_SDC) -out $(SYNTH_DIR) \
+	  -top $(SYNTH_TOP) -files $(SYNTH_F) -sdc $(SYNTH_SDC) -out $(SYNTH_DIR) \
 	  -reset $(SYNTH_RESET) -threads $(SYNTH_THREADS) -units "$(SYNTH_UNITS)" \
 	  -libs "$(ASAP7_LIBS) $(SYNTH_MACRO_LIBS)" \
 	  -tech_lef $(ASAP7_TECH_LEF) -lefs "$(ASAP7_CELL_LEF) $(SYNTH_MACRO_LEFS)" \
@@ -72,4 +78,4 @@ synth:
 	if grep -q '\[FLOW-042\]' $(SYNTH_LOG); then relaxed=yes; else relaxed=no; fi; \
 	printf 'period %s\nslack %s\nrelaxed %s\n' $$period $$slack $$relaxed \
 	  > $(SYNTH_DIR)/clock_estimate.txt
-	python3 syn/summary.py --top $(DUPLEX_TOP) $(SYNTH_DIR)
+	python3 syn/summary.py --top $(SYNTH_TOP) $(SYNTH_DIR)

@@ -58,7 +58,9 @@ set_reset_inputs $option(-reset)
 
 # Each unit is built where it stands but keeps its borders, so that cells,
 # area and endpoints can be counted per unit
-set_keep_hierarchy -in_place $option(-units)
+if {[llength $option(-units)] > 0} {
+    set_keep_hierarchy -in_place $option(-units)
+}
 
 # Registers keep their polarity for the equivalence check
 set_design_rules -same_polarity
