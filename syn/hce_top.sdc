@@ -1,5 +1,5 @@
 # ============================================================================
-# hce_duplex.sdc  Timing constraints of the Duplex build
+# hce_top.sdc  Timing constraints of both builds
 # ============================================================================
 
 # Times are in ps and loads in fF, the units of the ASAP7 libraries.
