@@ -21,6 +21,7 @@ include dv/tests_array.mk
 include dv/accuracy/accuracy.mk
 include dv/accuracy/noise.mk
 include formal/formal.mk
+include dv/coverage.mk
 
 # ============================================================================
 # Continuous integration

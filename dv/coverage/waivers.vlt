@@ -1,0 +1,20 @@
+// ============================================================================
+// waivers.vlt  Warnings waived in the coverage builds
+// ============================================================================
+
+`verilator_config
+
+// ----------------------------------------------------------------------------
+// Testbenches and checkers
+// ----------------------------------------------------------------------------
+// The testbenches mix int, longint and narrow bus fields in arithmetic and
+// rely on the implicit widening and truncation of the language. The RTL is
+// held to the width rules by the lint target, so only files under a dv/
+// folder are waived, which includes the coverage build's copies of them.
+lint_off -rule WIDTHEXPAND -file "*dv/*"
+lint_off -rule WIDTHTRUNC -file "*dv/*"
+
+// The tap controller testbench clears its sequencer outputs from a reset
+// process and drives them from the clock process, as an asynchronous reset
+// would. The two processes never drive in the same time step.
+lint_off -rule MULTIDRIVEN -file "dv/unit/tap_ctrl/tb_tap_ctrl.sv"
