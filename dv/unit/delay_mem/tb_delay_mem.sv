@@ -74,14 +74,16 @@ module tb_delay_mem;
     SWEEP
   } mode_e;
 
+  // Only the mode goes to the solver. The hold, start delay and rate are
+  // drawn in post_randomize, because Verilator hands each randomize() call
+  // to an external solver and a run draws about a thousand segments.
   class tap_stim;
-    rand mode_e       mode;
-    rand int unsigned hold;
-    rand int          delay;
-    rand int          rate;
-    int               delay_fine;
+    rand mode_e  mode;
+    int unsigned hold;
+    int          delay;
+    int          rate;
+    int          delay_fine;
 
-    constraint c_hold {hold inside {[1 : 300]};}
     constraint c_mode {
       mode dist {
         OLDEST    := 2,
@@ -92,12 +94,11 @@ module tb_delay_mem;
         SWEEP     := 3
       };
     }
-    constraint c_delay {
-      delay inside {[0 : DELAY_MAX]};
-      rate inside {[-4096 : 4096]};
-    }
 
     function void post_randomize();
+      hold = $urandom_range(1, 300);
+      delay = $urandom_range(0, DELAY_MAX);
+      rate = int'($urandom_range(0, 8192)) - 4096;
       delay_fine = delay <<< 8;
     endfunction
 

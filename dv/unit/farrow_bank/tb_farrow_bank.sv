@@ -176,6 +176,11 @@ module tb_farrow_bank;
   task automatic drive_cycle(input int cycle);
     logic [BLOCK-1:0] block[2];
     logic [LANES*ELEMENT-1:0] outputs;
+    logic [HCE_TAPS*BLOCK-1:0] next_block;
+    logic [HCE_TAPS*BLOCK-1:0] next_block_prev;
+    logic [LANES-1:0] next_sel;
+    logic [LANES*HCE_OFFSET_SEL_WIDTH-1:0] next_offset;
+    logic [LANES*HCE_MU_WIDTH-1:0] next_mu;
     int sel[HCE_LANES];
     int offset[HCE_LANES];
     int mu[HCE_LANES];
@@ -235,21 +240,29 @@ module tb_farrow_bank;
         else hit_order[index]++;
       end
 
-      // Drive and predict
-      mem_block[tap*BLOCK+:BLOCK]      <= block[0];
-      mem_block_prev[tap*BLOCK+:BLOCK] <= block[1];
+      // Assemble and predict
+      next_block[tap*BLOCK+:BLOCK]      = block[0];
+      next_block_prev[tap*BLOCK+:BLOCK] = block[1];
       for (int lane = 0; lane < HCE_LANES; lane++) begin
         index = tap * HCE_LANES + lane;
-        tc_sel[index] <= sel[lane][0];
-        tc_offset[index*HCE_OFFSET_SEL_WIDTH+:HCE_OFFSET_SEL_WIDTH] <=
+        next_sel[index] = sel[lane][0];
+        next_offset[index*HCE_OFFSET_SEL_WIDTH+:HCE_OFFSET_SEL_WIDTH] =
             HCE_OFFSET_SEL_WIDTH'(offset[lane]);
-        tc_mu[index*HCE_MU_WIDTH+:HCE_MU_WIDTH] <= HCE_MU_WIDTH'(mu[lane]);
+        next_mu[index*HCE_MU_WIDTH+:HCE_MU_WIDTH] = HCE_MU_WIDTH'(mu[lane]);
         outputs[index*ELEMENT+:ELEMENT] = {
           HCE_INTERP_WIDTH'(model_component(block[sel[lane]], offset[lane], mu[lane], 1)),
           HCE_INTERP_WIDTH'(model_component(block[sel[lane]], offset[lane], mu[lane], 0))
         };
       end
     end
+
+    // Whole buses are driven at once, because Verilator 5.052 keeps only the
+    // last nonblocking part-select write of a loop in a timed process.
+    mem_block      <= next_block;
+    mem_block_prev <= next_block_prev;
+    tc_sel         <= next_sel;
+    tc_offset      <= next_offset;
+    tc_mu          <= next_mu;
     expected[cycle%RING] = outputs;
   endtask
 
