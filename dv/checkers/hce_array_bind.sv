@@ -1,8 +1,8 @@
 // ============================================================================
-// hce_array_bind.sv  Binds the Array top-port checker
+// hce_array_bind.sv  Binds the port checkers of the Array top
 // ============================================================================
 
-bind hce_array_top hce_array_checker u_array_checker (
+bind hce_array_top hce_axi_checker u_axi_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .s_axi_awaddr (s_axi_awaddr),
@@ -22,9 +22,19 @@ bind hce_array_top hce_array_checker u_array_checker (
     .s_axi_rresp  (s_axi_rresp),
     .s_axi_rvalid (s_axi_rvalid),
     .s_axi_rready (s_axi_rready),
-    .irq          (irq),
-    .dac_0_i      (dac_0_i),
-    .dac_0_q      (dac_0_q),
-    .dac_1_i      (dac_1_i),
-    .dac_1_q      (dac_1_q)
+    .irq          (irq)
+);
+
+bind hce_array_top hce_dac_checker u_dac_0_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .dac_i(dac_0_i),
+    .dac_q(dac_0_q)
+);
+
+bind hce_array_top hce_dac_checker u_dac_1_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .dac_i(dac_1_i),
+    .dac_q(dac_1_q)
 );

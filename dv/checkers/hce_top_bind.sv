@@ -1,8 +1,8 @@
 // ============================================================================
-// hce_top_bind.sv  Binds the top-port checker
+// hce_top_bind.sv  Binds the port checkers of the Duplex top
 // ============================================================================
 
-bind hce_duplex_top hce_top_checker u_top_checker (
+bind hce_duplex_top hce_axi_checker u_axi_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .s_axi_awaddr (s_axi_awaddr),
@@ -22,9 +22,19 @@ bind hce_duplex_top hce_top_checker u_top_checker (
     .s_axi_rresp  (s_axi_rresp),
     .s_axi_rvalid (s_axi_rvalid),
     .s_axi_rready (s_axi_rready),
-    .irq          (irq),
-    .dac_a_i      (dac_a_i),
-    .dac_a_q      (dac_a_q),
-    .dac_b_i      (dac_b_i),
-    .dac_b_q      (dac_b_q)
+    .irq          (irq)
+);
+
+bind hce_duplex_top hce_dac_checker u_dac_a_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .dac_i(dac_a_i),
+    .dac_q(dac_a_q)
+);
+
+bind hce_duplex_top hce_dac_checker u_dac_b_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .dac_i(dac_b_i),
+    .dac_q(dac_b_q)
 );

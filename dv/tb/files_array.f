@@ -27,7 +27,8 @@ dv/checkers/hce_regs_checker.sv
 dv/checkers/hce_regs_bind.sv
 dv/checkers/hce_seq_checker.sv
 dv/checkers/hce_seq_bind.sv
-dv/checkers/hce_array_checker.sv
+dv/checkers/hce_axi_checker.sv
+dv/checkers/hce_dac_checker.sv
 dv/checkers/hce_array_bind.sv
 
 dv/model/hce_model.c

@@ -28,7 +28,8 @@ dv/checkers/hce_regs_checker.sv
 dv/checkers/hce_regs_bind.sv
 dv/checkers/hce_seq_checker.sv
 dv/checkers/hce_seq_bind.sv
-dv/checkers/hce_top_checker.sv
+dv/checkers/hce_axi_checker.sv
+dv/checkers/hce_dac_checker.sv
 dv/checkers/hce_top_bind.sv
 
 dv/model/hce_model.c

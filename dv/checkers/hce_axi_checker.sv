@@ -1,8 +1,8 @@
 // ============================================================================
-// hce_array_checker.sv  Assertions at the Array top ports
+// hce_axi_checker.sv  AXI4-Lite and interrupt assertions at either top
 // ============================================================================
 
-module hce_array_checker (
+module hce_axi_checker (
     input logic        clk,
     input logic        rst_n,
     input logic [14:0] s_axi_awaddr,
@@ -22,31 +22,22 @@ module hce_array_checker (
     input logic [1:0]  s_axi_rresp,
     input logic        s_axi_rvalid,
     input logic        s_axi_rready,
-    input logic        irq,
-    input logic [63:0] dac_0_i,
-    input logic [63:0] dac_0_q,
-    input logic [63:0] dac_1_i,
-    input logic [63:0] dac_1_q
+    input logic        irq
 );
 
-  `include "hce_params.vh"
-
-  localparam int CountLimit = HCE_LATENCY + 3;
   localparam logic [14:0] ScenarioBase = 15'h4000;
 
   // --------------------------------------------------------------------------
-  // Clocks since rst_n rose
+  // Reset window
   // --------------------------------------------------------------------------
-  // Sampled at E(x) the count is x + 2. The block serves AXI from a count of
-  // 2, and a DAC word seen at a count up to HCE_LATENCY + 2 was launched
-  // before E(L).
-  logic [7:0] since_release;
+  // The block serves AXI from the second edge after rst_n rises, E(0).
+  logic [1:0] released;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      since_release <= '0;
-    end else if (since_release < 8'(CountLimit)) begin
-      since_release <= since_release + 8'd1;
+      released <= '0;
+    end else begin
+      released <= {released[0], 1'b1};
     end
   end
 
@@ -60,10 +51,8 @@ module hce_array_checker (
   end
 
   logic in_service;
-  logic dac_launched;
 
-  assign in_service   = rst_n && since_release >= 8'd2;
-  assign dac_launched = rst_n && since_release > 8'(HCE_LATENCY + 2);
+  assign in_service = rst_n && released[1];
 
   // --------------------------------------------------------------------------
   // Outstanding transfers
@@ -115,14 +104,6 @@ module hce_array_checker (
   a_master_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_axi_awvalid && !s_axi_wvalid && !s_axi_arvalid)
   else $error("AXI request valid while rst_n is low");
-
-  a_dac_0_zero_before_latency :
-  assert property (@(posedge clk) powered && !dac_launched |-> dac_0_i == '0 && dac_0_q == '0)
-  else $error("output 0 DAC word launched before E(L) is not zero");
-
-  a_dac_1_zero_before_latency :
-  assert property (@(posedge clk) powered && !dac_launched |-> dac_1_i == '0 && dac_1_q == '0)
-  else $error("output 1 DAC word launched before E(L) is not zero");
 
   // --------------------------------------------------------------------------
   // Write channels
@@ -186,18 +167,10 @@ module hce_array_checker (
   else $error("AXI ready or valid output unknown");
 
   // --------------------------------------------------------------------------
-  // Interrupt and outputs
+  // Interrupt
   // --------------------------------------------------------------------------
   a_irq_known :
   assert property (@(posedge clk) powered |-> !$isunknown(irq))
   else $error("irq unknown");
-
-  a_dac_0_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({dac_0_i, dac_0_q}))
-  else $error("output 0 DAC word unknown");
-
-  a_dac_1_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({dac_1_i, dac_1_q}))
-  else $error("output 1 DAC word unknown");
 
 endmodule
