@@ -908,105 +908,22 @@ package hce_tests_array_pkg;
       super.new(env);
     endfunction
 
-    task body();
-      hce_tap_record record;
-      hce_axi_item   clear_item[2];
-      hce_axi_item   count_items[4];
-      int            port;
-      longint        time_value;
-      longint        sample;
-      bit [31:0]     status;
-      int            wrapped;
-      int            value_i;
-      int            value_q;
-      int            lower;
-      int            upper;
-      int            count;
-
-      read_config();
+    // The one input serves both outputs
+    function void set_inputs();
       env.adc[0].stimulus.set_constant(2047, -2048);
-      capture(1);
-      clocks(40);
-      for (int tap = 0; tap < 12; tap++) begin
-        record = fixed_tap(mu_delay(20, 0, 0), 16384, 0);
-        record.load_offset = 1;
-        record.offset0 = 20'($urandom_range(20'h80000));
-        record.offset1 = 20'($urandom);
-        record.poffset1 = 16'h8000;
-        stage(tap, record);
-      end
-      time_value = plan(64, $urandom_range(3));
-      commit_ok(time_value, 12'hFFF);
-      until_output(time_value + 800);
+    endfunction
 
-      // Rails, never wrapped
-      for (int port = 0; port < 2; port++) begin
-        for (int index = 0; index < env.dac.captured[port].size(); index++) begin
-          for (int lane = 0; lane < 4; lane++) begin
-            sample = 4 * env.dac.captured[port][index].m + lane;
-            if (sample < time_value + 4 * window + 60)
-              continue;
-            value_i = (port == 0) ? 32767 : -32768;
-            value_q = (port == 0) ? -32768 : 32767;
-            if (env.dac.captured[port][index].i[lane] != value_i
-                || env.dac.captured[port][index].q[lane] != value_q)
-              wrapped++;
-            count++;
-          end
-        end
-      end
-      scoreboard.check(count > 400 && wrapped == 0,
-                       $sformatf("%0d of %0d saturated samples are off the rail", wrapped, count));
-      read_data(HCE_REG_STATUS, status);
-      scoreboard.check(status[HCE_ST_SAT], "STATUS.SAT set by saturation");
+    function void set_offsets(hce_tap_record record);
+      record.load_offset = 1;
+      record.offset0 = 20'($urandom_range(20'h80000));
+      record.offset1 = 20'($urandom);
+      record.poffset1 = 16'h8000;
+    endfunction
 
-      // Counters against the saturated samples seen
-      for (int port = 0; port < 2; port++)
-        clear_item[port] = env.axi.push_write(hce_out_addr(port, HCE_OUT_SAT_CLEAR), 1);
-      wait_item(clear_item[0]);
-      wait_item(clear_item[1]);
-      clocks($urandom_range(150, 60) + env.latency);
-      for (int index = 0; index < 4; index++)
-        read(hce_out_addr(index / 2, (index % 2) ? HCE_OUT_SAT_Q : HCE_OUT_SAT_I), count_items[index]);
-      clocks(env.latency + 8);
-      for (int index = 0; index < 4; index++) begin
-        port = index / 2;
-        lower = saturated(port, index % 2, clear_item[port].accept_k + 4, count_items[index].accept_k - 4);
-        upper = saturated(port, index % 2, clear_item[port].accept_k, count_items[index].accept_k + 4);
-        $display("output %0d SAT_%s %0d, seen between %0d and %0d", port, (index % 2) ? "Q" : "I",
-                 count_items[index].rdata, lower, upper);
-        scoreboard.check(count_items[index].rdata >= lower && count_items[index].rdata <= upper,
-                         $sformatf("output %0d SAT_%s counts the saturated samples", port,
-                                   (index % 2) ? "Q" : "I"));
-      end
-
-      // Offset binary on output 1, rails 0x0000 and 0xFFFF
-      write_ok(hce_out_addr(1, HCE_OUT_CTRL), 1);
-      clocks(20);
-      env.dac.clear_capture();
-      clocks(40);
-      count = 0;
-      wrapped = 0;
-      for (int index = 0; index < env.dac.captured[1].size(); index++) begin
-        for (int lane = 0; lane < 4; lane++) begin
-          count++;
-          if (env.dac.captured[1][index].i[lane] != 0
-              || env.dac.captured[1][index].q[lane] != -1)
-            wrapped++;
-        end
-      end
-      scoreboard.check(count > 100 && wrapped == 0, "offset binary rails are 0x0000 and 0xFFFF");
-      write_ok(hce_out_addr(1, HCE_OUT_CTRL), 0);
-
-      // Full-scale patterns and a quieter attenuation on output 0
-      if (!env.adc[0].stimulus.randomize_as(HCE_STIM_FULL_SCALE))
-        $fatal(1, "stimulus randomize failed");
-      clocks(200);
-      write_ok(hce_out_addr(0, HCE_OUT_ATTEN), 16'h0A00);
-      clocks(200);
-      write_ok(HCE_REG_STATUS, 32'hFFFF_FFFF);
-      read_data(HCE_REG_STATUS, status);
-    endtask
+    // Delay offsets of up to 8 samples hold the rails back
+    function int rail_margin();
+      return 60;
+    endfunction
   endclass
 
   // ==========================================================================

@@ -262,6 +262,21 @@ package hce_tests_path_pkg;
       return count;
     endfunction
 
+    // Build hooks: output 1 sits on the rails opposite to output 0, here
+    // because its input is inverted. Samples within rail_margin() of the
+    // first full window are not judged against the rails.
+    virtual function void set_inputs();
+      env.adc[0].stimulus.set_constant(2047, -2048);
+      env.adc[1].stimulus.set_constant(-2048, 2047);
+    endfunction
+
+    virtual function void set_offsets(hce_tap_record record);
+    endfunction
+
+    virtual function int rail_margin();
+      return 40;
+    endfunction
+
     task body();
       hce_tap_record record;
       hce_axi_item   clear_item[2];
@@ -278,12 +293,12 @@ package hce_tests_path_pkg;
       int            count;
 
       read_config();
-      env.adc[0].stimulus.set_constant(2047, -2048);
-      env.adc[1].stimulus.set_constant(-2048, 2047);
+      set_inputs();
       capture(1);
       clocks(40);
       for (int tap = 0; tap < 12; tap++) begin
         record = fixed_tap(mu_delay(20, 0, 0), 16384, 0);
+        set_offsets(record);
         stage(tap, record);
       end
       time_value = plan(64, $urandom_range(3));
@@ -295,7 +310,7 @@ package hce_tests_path_pkg;
         for (int index = 0; index < env.dac.captured[port].size(); index++) begin
           for (int lane = 0; lane < 4; lane++) begin
             sample = 4 * env.dac.captured[port][index].m + lane;
-            if (sample < time_value + 4 * window + 40)
+            if (sample < time_value + 4 * window + rail_margin())
               continue;
             value_i = (port == 0) ? 32767 : -32768;
             value_q = (port == 0) ? -32768 : 32767;
@@ -349,11 +364,10 @@ package hce_tests_path_pkg;
       scoreboard.check(count > 100 && wrapped == 0, "offset binary rails are 0x0000 and 0xFFFF");
       write_ok(hce_out_addr(1, HCE_OUT_CTRL), 0);
 
-      // Full-scale patterns and a quieter attenuation
-      if (!env.adc[0].stimulus.randomize_as(HCE_STIM_FULL_SCALE))
-        $fatal(1, "stimulus randomize failed");
-      if (!env.adc[1].stimulus.randomize_as(HCE_STIM_FULL_SCALE))
-        $fatal(1, "stimulus randomize failed");
+      // Full-scale patterns and a quieter attenuation on output 0
+      for (int input_port = 0; input_port < 2; input_port++)
+        if (!env.adc[input_port].stimulus.randomize_as(HCE_STIM_FULL_SCALE))
+          $fatal(1, "stimulus randomize failed");
       clocks(200);
       write_ok(hce_out_addr(0, HCE_OUT_ATTEN), 16'h0A00);
       clocks(200);
