@@ -84,20 +84,10 @@ coverage:
 # Top-level testbench
 # ============================================================================
 # The reference model is linked as the C library, because Verilator would
-# compile its sources as C++. Verilator 5.052 refuses the '+' flag of a
-# format code, so a listed file using it is compiled from a copy without it,
-# which changes only the printed text.
+# compile its sources as C++.
 cov-build-top:
 	@mkdir -p $(COV_BUILD)/top
 	@{ grep -v '\.c[[:space:]]*$$' $(COV_TOP_FILES); echo $(COV_COVER); } > $(COV_BUILD)/top/files.f
-	@for source in $$(grep '\.sv[[:space:]]*$$' $(COV_BUILD)/top/files.f); do \
-	  if grep -q '%+' $$source; then \
-	    mkdir -p $(COV_BUILD)/top/copies/$$(dirname $$source); \
-	    sed 's/%+/%/g' $$source > $(COV_BUILD)/top/copies/$$source; \
-	    sed -i "s|^$$source[[:space:]]*$$|$(COV_BUILD)/top/copies/$$source|" \
-	      $(COV_BUILD)/top/files.f; \
-	  fi; \
-	done
 	@$(COV_VERILATOR) $(COV_FLAGS) -j $(COV_JOBS) --top-module tb_duplex \
 	  -f $(COV_BUILD)/top/files.f --Mdir $(COV_BUILD)/top/obj -o tb_duplex \
 	  -LDFLAGS "-L$(COV_MODEL_LIB) -Wl,-rpath,$(COV_MODEL_LIB) -lhce_model" \

@@ -9,8 +9,8 @@
 // ----------------------------------------------------------------------------
 // The testbenches mix int, longint and narrow bus fields in arithmetic and
 // rely on the implicit widening and truncation of the language. The RTL is
-// held to the width rules by the lint target, so only files under a dv/
-// folder are waived, which includes the coverage build's copies of them.
+// held to the width rules by the lint target, so only files under dv/ are
+// waived.
 lint_off -rule WIDTHEXPAND -file "*dv/*"
 lint_off -rule WIDTHTRUNC -file "*dv/*"
 

@@ -353,12 +353,12 @@ package hce_tests_noise_pkg;
       target = sigma * sigma;
       for (int port = 0; port < 2; port++) begin
         error = 10.0 * $log10(meter.power(port) / target);
-        $display("noise_power: output %0d level %0.1f: %0d values, power %0.4f, %+0.4f dB, %0d at the rails",
+        $display("noise_power: output %0d level %0.1f: %0d values, power %0.4f, %0.4f dB, %0d at the rails",
                  port, sigma, meter.values[port], meter.power(port), error, meter.rails[port]);
         scoreboard.check(meter.values[port] == 8 * clocks,
                          $sformatf("output %0d: %0d values measured", port, meter.values[port]));
         scoreboard.check(error < 0.1 && error > -0.1,
-                         $sformatf("output %0d level %0.1f: delivered power %+0.4f dB", port, sigma,
+                         $sformatf("output %0d level %0.1f: delivered power %0.4f dB", port, sigma,
                                    error));
         scoreboard.check(meter.rails[port] == 0,
                          $sformatf("output %0d level %0.1f: %0d codes saturated", port, sigma,
