@@ -28,7 +28,7 @@ include dv/coverage.mk
 # ============================================================================
 
 # Every step runs, and the closing line counts the steps that passed.
-CHECK_STEPS := lint elab model-selftest unit test-top test-array accuracy latency noise-stats formal mutants
+CHECK_STEPS := lint elab model-selftest unit test-top test-array accuracy latency noise-stats coverage formal mutants
 
 check:
 	@mkdir -p $(BUILD)

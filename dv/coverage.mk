@@ -36,17 +36,7 @@ COV_RUNS      := $(shell sed -e 's/\#.*//' $(COV_CASES) 2> /dev/null | awk -v kn
                    NF == 2 && !chosen[$$1] && !skip[$$1 "." $$2] { chosen[$$1] = 1; \
                                                                    print $$1 "." $$2 }')
 
-# Units left out of the coverage run:
-#   delay_mem    Its stimulus comes from randomize() calls, which Verilator
-#                hands to an external SMT solver, so one run takes more than
-#                ten minutes, nearly all of it in the solver.
-#   farrow_bank  Verilator 5.052 keeps only the last nonblocking write of a
-#                loop that it does not unroll in a process with timing
-#                controls, so the testbench's drive task loses most inputs.
-COV_UNITS_OUT := delay_mem farrow_bank
-COV_UNITS      = $(filter-out $(COV_UNITS_OUT),$(UNITS))
-
-COV_TARGETS    = $(addprefix cov-top-,$(COV_RUNS)) $(addprefix cov-unit-,$(COV_UNITS))
+COV_TARGETS    = $(addprefix cov-top-,$(COV_RUNS)) $(addprefix cov-unit-,$(UNITS))
 
 # The pattern targets stay off .PHONY, where make would not search rules for
 # them. They name no file, so they always run.
@@ -86,7 +76,7 @@ coverage:
 # The reference model is linked as the C library, because Verilator would
 # compile its sources as C++.
 cov-build-top:
-	@mkdir -p $(COV_BUILD)/top
+	@mkdir -p $(COV_BUILD)/top $(COV_BUILD)/data
 	@{ grep -v '\.c[[:space:]]*$$' $(COV_TOP_FILES); echo $(COV_COVER); } > $(COV_BUILD)/top/files.f
 	@$(COV_VERILATOR) $(COV_FLAGS) -j $(COV_JOBS) --top-module tb_duplex \
 	  -f $(COV_BUILD)/top/files.f --Mdir $(COV_BUILD)/top/obj -o tb_duplex \
@@ -112,7 +102,7 @@ cov-top-%: cov-build-top
 # ============================================================================
 # C sources of a unit list are compiled as C and linked as objects.
 cov-build-unit-%:
-	@mkdir -p $(COV_BUILD)/unit.$*
+	@mkdir -p $(COV_BUILD)/unit.$* $(COV_BUILD)/data
 	@for source in $$(grep '\.c[[:space:]]*$$' dv/unit/$*/files.f); do \
 	  $(COV_CC) $(COV_CFLAGS) -c -o $(COV_BUILD)/unit.$*/$$(basename $$source .c).o $$source \
 	    || exit 1; \

@@ -76,7 +76,7 @@ module tb_delay_mem;
 
   // Only the mode goes to the solver. The hold, start delay and rate are
   // drawn in post_randomize, because Verilator hands each randomize() call
-  // to an external solver and a run draws about a thousand segments.
+  // to an external solver and a run draws about three thousand segments.
   class tap_stim;
     rand mode_e  mode;
     int unsigned hold;
