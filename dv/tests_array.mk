@@ -59,3 +59,7 @@ array-%:
 	  && grep -q "^simulator exit 0$$" $(ARRAY_BUILD)/$*.1.log \
 	  || (tail -20 $(ARRAY_BUILD)/$*.1.log; exit 1)
 	@echo "array $* passed"
+
+elab-array-%:
+	@mkdir -p $(ARRAY_BUILD)
+	@$(SIM_ELAB) -f $(ARRAY_FILES) --top $(ARRAY_BENCH) $(SIM_DEFINES) > $(ARRAY_BUILD)/elab.log 2>&1

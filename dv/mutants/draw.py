@@ -4,12 +4,14 @@
 # ============================================================================
 """Draws mutant lines with shuf and appends them to dv/mutants/mutants.tsv.
 
-Usage: draw.py --count N --seed S UNIT=TEST [UNIT=TEST ...]
+Usage: draw.py --count N --seed S [UNIT=TEST ...] [--lines FILE:RANGES=TEST ...]
 
 UNIT is the file stem of an RTL unit (hce_regs covers rtl/hce_regs*.v) and
-TEST the make target that must kill its mutants. Half of the lines are drawn
-from control logic and half from datapath logic. Rows already in the table
-are kept, and their lines are never drawn again.
+TEST the make target that must kill its mutants. --lines restricts the draw to
+line ranges of one file, for example rtl/hce_tap_window.v:56-64,89-105=TEST.
+Half of the lines are drawn from control logic and half from datapath logic,
+and a half that runs short is made up from the other. Rows already in the
+table are kept, and their lines are never drawn again.
 """
 
 import argparse
@@ -47,6 +49,9 @@ CONTROL_WORDS = re.compile(
     r"pending|busy|late|clear|load|mask|we|wr_en|rd_en|flag|count)\w*", re.I)
 SKIP = re.compile(r"^\s*(//|input|output|inout|wire|reg|localparam|parameter|"
                   r"module|endmodule|`|\*|/\*|integer|genvar|end\b|else\s*$|for\b)")
+# A net declared with its assignment is logic, unless it only sinks unused bits
+# for lint
+NET_ASSIGN = re.compile(r"^\s*wire\b(?!.*\bunused_)[^=;]*?(?<![=!<>])=(?!=)")
 # Generate blocks and replication counts are left alone
 SKIP_ANYWHERE = re.compile(r"begin\s*:|\{\s*\(?[\w\s*+-]+\)?\s*\{")
 
@@ -81,15 +86,30 @@ def substitute(pattern, new, text):
     return text[:match.start()] + new + text[match.end():]
 
 
-def candidates(path):
+def split_target(code):
+    """The left part kept intact and the right part searched for operators.
+    Nonblocking assignments use <=, so the search starts after it, and after
+    the = of a net declaration."""
+    declared = NET_ASSIGN.match(code)
+    if declared:
+        return code[:declared.end()], code[declared.end():]
+    if "<=" in code:
+        head, tail = code.split("<=", 1)
+        return head + "<=", tail
+    return "", code
+
+
+def candidates(path, lines=None):
     rows = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
-        code = code_part(line)
-        if not code.strip() or SKIP.match(code) or SKIP_ANYWHERE.search(code):
+        if lines is not None and number not in lines:
             continue
-        # Nonblocking assignments use <=, so the operator search starts
-        # after it to keep the assignment itself intact.
-        target = code.split("<=", 1)[1] if "<=" in code else code
+        code = code_part(line)
+        if not code.strip() or SKIP_ANYWHERE.search(code):
+            continue
+        if SKIP.match(code) and not NET_ASSIGN.match(code):
+            continue
+        target = split_target(code)[1]
         for name, pattern, new in OPERATORS:
             if find(pattern, target):
                 kind = "control" if CONTROL_WORDS.search(code) else "data"
@@ -112,31 +132,55 @@ def shuffled(items, seed):
     return [line for line in out.splitlines() if line]
 
 
+def line_ranges(text):
+    """FILE:FIRST-LAST,...=TEST as the file, its line numbers and the test."""
+    place, _, test = text.rpartition("=")
+    relative, _, ranges = place.partition(":")
+    if not (test and relative and ranges):
+        raise argparse.ArgumentTypeError(f"expected FILE:FIRST-LAST=TEST, got {text}")
+    lines = set()
+    for item in ranges.split(","):
+        first, _, last = item.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return relative, lines, test
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", type=int, required=True)
-    parser.add_argument("units", nargs="+")
+    parser.add_argument("--lines", type=line_ranges, action="append", default=[])
+    parser.add_argument("units", nargs="*")
     args = parser.parse_args()
+    if not args.units and not args.lines:
+        parser.error("give UNIT=TEST or --lines")
 
-    tests = dict(item.split("=", 1) for item in args.units)
+    sources = []
+    for item in args.units:
+        unit, test = item.split("=", 1)
+        for path in sorted((ROOT / "rtl").glob(f"{unit}*.v")):
+            sources.append((path, None, test))
+    for relative, lines, test in args.lines:
+        sources.append((ROOT / relative, lines, test))
+
     existing = []
     if TABLE.exists():
         existing = TABLE.read_text().splitlines()[1:]
     taken = {(row.split("\t")[1], row.split("\t")[2]) for row in existing}
 
     pool = {"control": [], "data": []}
-    for unit, test in tests.items():
-        for path in sorted((ROOT / "rtl").glob(f"{unit}*.v")):
-            relative = str(path.relative_to(ROOT))
-            for number, kind, name, pattern, new in candidates(path):
-                if (relative, str(number)) in taken:
-                    continue
-                pool[kind].append(f"{relative}:{number}:{name}:{test}")
+    for path, lines, test in sources:
+        relative = str(path.relative_to(ROOT))
+        for number, kind, name, pattern, new in candidates(path, lines):
+            if (relative, str(number)) in taken:
+                continue
+            pool[kind].append(f"{relative}:{number}:{name}:{test}")
 
-    half = args.count // 2
-    picked = (shuffled(pool["control"], args.seed)[:half] +
-              shuffled(pool["data"], args.seed)[:args.count - half])
+    control = shuffled(pool["control"], args.seed) if pool["control"] else []
+    data = shuffled(pool["data"], args.seed) if pool["data"] else []
+    take_control = min(len(control), max(args.count // 2, args.count - len(data)))
+    take_data = min(len(data), args.count - take_control)
+    picked = control[:take_control] + data[:take_data]
 
     next_id = len(existing) + 1
     rows = []
@@ -145,9 +189,8 @@ def main():
         pattern, new = next((p, n) for o, p, n in OPERATORS if o == name)
         line = (ROOT / relative).read_text().splitlines()[int(number) - 1]
         code = code_part(line)
-        head, tail = (code.split("<=", 1) if "<=" in code else ("", code))
-        mutated_tail = substitute(pattern, new, tail)
-        mutated = (head + "<=" + mutated_tail) if "<=" in code else mutated_tail
+        head, tail = split_target(code)
+        mutated = head + substitute(pattern, new, tail)
         kind = "control" if CONTROL_WORDS.search(code) else "data"
         rows.append(f"M{next_id:02d}\t{relative}\t{number}\t{kind}\t{name}\t"
                     f"{code.strip()}\t{mutated.strip()}\t{test}\n")

@@ -4,7 +4,7 @@
 # ============================================================================
 """Runs the rows of dv/mutants/mutants.tsv whose test is in the CI list.
 
-Usage: run.py [--jobs N] [--list dv/mutants/ci_tests.txt]
+Usage: run.py [--jobs N] [--list dv/mutants/ci_tests.txt] [--rows M35-M40]
 
 Each mutant is applied to a copy of the repository under build/mutants/. A
 mutant that does not elaborate is reported as not built, which is not a kill.
@@ -13,8 +13,8 @@ assertion or the testbench's cycle watchdog). A wall-clock time-out is not a
 kill. A survivor passes when formal/mutants/<id>.eqy proves it equivalent to
 the original, and waived rows are listed in dv/mutants/waivers.tsv with their
 reason.
-The closing line counts killed mutants as passed and every other row as
-failed.
+--rows runs only the rows of the given range of ids. The closing line
+counts killed mutants as passed and every other row as failed.
 """
 
 import argparse
@@ -118,14 +118,23 @@ def equivalence(row):
     return "equivalent" if result.returncode == 0 else "survived"
 
 
+def id_range(text):
+    first, _, last = text.partition("-")
+    return int(first.lstrip("Mm")), int((last or first).lstrip("Mm"))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--list", default="dv/mutants/ci_tests.txt")
+    parser.add_argument("--rows", type=id_range)
     args = parser.parse_args()
 
     enabled = set((ROOT / args.list).read_text().split())
     rows = [row for row in load_rows() if row["test"] in enabled]
+    if args.rows:
+        first, last = args.rows
+        rows = [row for row in rows if first <= int(row["id"][1:]) <= last]
     if not rows:
         print("no mutant rows selected")
         return 1
