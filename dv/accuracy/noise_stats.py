@@ -89,13 +89,17 @@ def bin_edges(scale):
 def merge_tails(edges, expected, observed):
     """Merge outer bins inwards until each expects MIN_EXPECTED values."""
     edges, expected, observed = list(edges), list(expected), list(observed)
+    # Pop first and add after, because a[i] += a.pop() reads a[i] before the
+    # pop and writes it after, to the bin beyond.
     while expected[0] < MIN_EXPECTED:
-        expected[1] += expected.pop(0)
-        observed[1] += observed.pop(0)
+        outer_expected, outer_observed = expected.pop(0), observed.pop(0)
+        expected[0] += outer_expected
+        observed[0] += outer_observed
         del edges[1]
     while expected[-1] < MIN_EXPECTED:
-        expected[-2] += expected.pop()
-        observed[-2] += observed.pop()
+        outer_expected, outer_observed = expected.pop(), observed.pop()
+        expected[-1] += outer_expected
+        observed[-1] += outer_observed
         del edges[-2]
     return edges, expected, observed
 
