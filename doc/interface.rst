@@ -423,7 +423,7 @@ clock k acts at E(k + 2). Saturations in DAC words launched within two clocks
 of that edge may be counted before or after the clear, and the order is free.
 
 The noise standard deviation is ``mantissa * 2^(exponent - 12)`` DAC LSB rms.
-A nonzero value below 2.0 is refused with SLVERR and PROG_ERR. The seed
+A nonzero value below 3.0 is refused with SLVERR and PROG_ERR. The seed
 registers, their reset values and the reseed action are defined in section
 11.
 
@@ -789,8 +789,9 @@ for its output clock (see Timing):
 This gives a standard deviation of ``M * 2^(E - 12)`` DAC LSB, as defined for
 NOISE_LEVEL, and nu never takes the value -2^23. A level of zero gives
 nu = 0 for every value. The rounding of the combiner to the DAC code adds
-1/12 LSB^2 to the delivered power, which stays within 0.1 dB of the
-programmed power for every level of 2.0 and above.
+1/12 LSB^2 to the delivered power. At the smallest accepted level of 3.0 this
+is 0.040 dB, which leaves 0.06 dB of the 0.1 dB limit for the scatter of a
+power estimate (about 0.006 dB over 2^20 samples).
 
 Timing
 ------

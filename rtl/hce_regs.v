@@ -248,15 +248,18 @@ module hce_regs (
   endfunction
 
   // A nonzero level below 2.0 is mantissa * 2^(exponent - 12) < 2
+  // Nonzero levels below 3.0 LSB rms, compared as mantissa * 2^exponent
+  // against 3.0 * 2^12
   function noise_refused;
     input [NOISE_WIDTH-1:0] level;
     reg [15:0] mantissa;
     reg [ 3:0] exponent;
+    reg [30:0] scaled;
     begin
       mantissa = level[15:0];
       exponent = level[19:16];
-      noise_refused = (mantissa != 16'd0) && (exponent <= 4'd13) &&
-          ((mantissa >> (4'd13 - exponent)) == 16'd0);
+      scaled = {15'd0, mantissa} << exponent;
+      noise_refused = (mantissa != 16'd0) && (scaled < 31'd12288);
     end
   endfunction
 

@@ -452,10 +452,10 @@ static int write_output(int64_t clock, int output, int offset, uint32_t data)
         return HCE_MODEL_OKAY;
 
     case OUT_NOISE_LEVEL:
-        /* Deviation is mantissa * 2^(exponent - 12), refused below 2.0 */
+        /* Deviation is mantissa * 2^(exponent - 12), refused below 3.0 */
         mantissa = data & 0xFFFFu;
         exponent = data >> 16 & 0xFu;
-        if (mantissa != 0 && ((uint64_t)mantissa << exponent) < (UINT64_C(1) << 13))
+        if (mantissa != 0 && ((uint64_t)mantissa << exponent) < (UINT64_C(3) << 12))
             return refuse(HCE_ST_PROG_ERR, clock);
         out->noise_level = data & 0xFFFFFu;
         hce_noise_level(output, clock, out->noise_level);

@@ -503,13 +503,17 @@ static void test_registers(void)
     CHECK(wr(A_STAGE + 4 * 13, 0xDEADBEEFu) == OKAY && rd_value(A_STAGE + 4 * 13) == 0xDEADBEEFu,
           "RESERVED word stored");
 
-    /* Noise level below 2.0 */
-    CHECK(wr(A_NOISE_LEVEL, 0x2000) == OKAY, "noise 2.0");
-    CHECK(wr(A_NOISE_LEVEL, 0x1FFF) == SLVERR, "noise below 2.0");
-    CHECK(rd_value(A_NOISE_LEVEL) == 0x2000, "refused level kept the old value");
+    /* Noise level below 3.0 */
+    CHECK(wr(A_NOISE_LEVEL, 0x3000) == OKAY, "noise 3.0");
+    CHECK(wr(A_NOISE_LEVEL, 0x2FFF) == SLVERR, "noise below 3.0");
+    CHECK(rd_value(A_NOISE_LEVEL) == 0x3000, "refused level kept the old value");
     CHECK(rd_bit(A_STATUS, HCE_ST_PROG_ERR) == 1, "PROG_ERR from noise level");
-    CHECK(wr(A_NOISE_LEVEL, 0x11000) == OKAY, "noise 0x1000 * 2^(1-12) = 2.0");
-    CHECK(wr(A_NOISE_LEVEL, 0x10FFF) == SLVERR, "noise just below 2.0 with exponent");
+    CHECK(wr(A_NOISE_LEVEL, 0x11800) == OKAY, "noise 0x1800 * 2^(1-12) = 3.0");
+    CHECK(wr(A_NOISE_LEVEL, 0x117FF) == SLVERR, "noise just below 3.0 with exponent");
+    CHECK(wr(A_NOISE_LEVEL, 0xC0003) == OKAY, "noise 3 * 2^0 = 3.0");
+    CHECK(wr(A_NOISE_LEVEL, 0xC0002) == SLVERR, "noise 2.0 refused");
+    CHECK(wr(A_NOISE_LEVEL, 0xD0001) == SLVERR, "noise 1 * 2^1 = 2.0 refused");
+    CHECK(wr(A_NOISE_LEVEL, 0xE0001) == OKAY, "noise 1 * 2^2 = 4.0");
     CHECK(wr(A_NOISE_LEVEL, 0) == OKAY && rd_value(A_NOISE_LEVEL) == 0, "noise off");
     CHECK(wr(A_NOISE_LEVEL, 0xF0000) == OKAY, "zero mantissa is a zero deviation");
 
@@ -1862,10 +1866,10 @@ static void test_noise_start(void)
     /* Output 1 from its own reset seed, started late at a level */
     start(HCE_MODEL_DUPLEX);
     run_to(3000);
-    CHECK(wr(A_NOISE_LEVEL1, 0x02000) == OKAY, "level 2.0 on output 1");
+    CHECK(wr(A_NOISE_LEVEL1, 0x03000) == OKAY, "level 3.0 on output 1");
     k = clk;
     run_to(last + HCE_LATENCY + 2);
-    CHECK(noise_codes_off(1, k - NOISE_LEAD, last, other, NOISE_START, 0x02000) == 0,
+    CHECK(noise_codes_off(1, k - NOISE_LEAD, last, other, NOISE_START, 0x03000) == 0,
           "output 1 continues its reset sequence");
     CHECK(noise_zero_off(1, 0, k - NOISE_LEAD - 1) == 0, "output 1 silent before its level");
     CHECK(noise_zero_off(1, k - NOISE_LEAD, k - NOISE_LEAD + 100) != 0, "output 1 noise present");
@@ -1892,7 +1896,7 @@ static void test_noise_level_change(void)
           "the level change is visible at output clock k - 27");
 
     /* A refused level changes nothing */
-    CHECK(wr(A_NOISE_LEVEL, 0x1FFF) == SLVERR && rd_bit(A_STATUS, HCE_ST_PROG_ERR) == 1, "level below 2.0");
+    CHECK(wr(A_NOISE_LEVEL, 0x2FFF) == SLVERR && rd_bit(A_STATUS, HCE_ST_PROG_ERR) == 1, "level below 3.0");
     run_to(last + 2000 + HCE_LATENCY + 2);
     CHECK(noise_codes_off(0, last, last + 2000, ref_z, NOISE_START, second_level) == 0,
           "refused level leaves the noise");

@@ -490,15 +490,19 @@ package hce_tests_host_pkg;
       write_ok(hce_out_addr(0, HCE_OUT_CTRL), 0);
       write_ok(hce_out_addr(1, HCE_OUT_CTRL), 0);
 
-      // Noise level below 2.0 refused, zero and 2.0 accepted
+      // Noise level below 3.0 refused, zero and 3.0 accepted
       expect_write(hce_out_addr(0, HCE_OUT_NOISE_LEVEL), 32'h0000_0001, 4'hF, HCE_SLVERR,
                    "noise level 2^-12");
       expect_read(HCE_REG_STATUS, 32'd1 << HCE_ST_PROG_ERR, 32'd1 << HCE_ST_PROG_ERR, HCE_OKAY,
-                  "PROG_ERR after a noise level below 2.0");
+                  "PROG_ERR after a noise level below 3.0");
       expect_read(hce_out_addr(0, HCE_OUT_NOISE_LEVEL), 0, '1, HCE_OKAY, "NOISE_LEVEL kept");
-      expect_write(hce_out_addr(1, HCE_OUT_NOISE_LEVEL), 32'h000D_0001, 4'hF, HCE_OKAY,
+      expect_write(hce_out_addr(1, HCE_OUT_NOISE_LEVEL), 32'h000D_0001, 4'hF, HCE_SLVERR,
                    "noise level 2.0");
-      expect_read(hce_out_addr(1, HCE_OUT_NOISE_LEVEL), 32'h000D_0001, 32'h000F_FFFF, HCE_OKAY,
+      expect_write(hce_out_addr(1, HCE_OUT_NOISE_LEVEL), 32'h0000_2FFF, 4'hF, HCE_SLVERR,
+                   "noise level just below 3.0");
+      expect_write(hce_out_addr(1, HCE_OUT_NOISE_LEVEL), 32'h000C_0003, 4'hF, HCE_OKAY,
+                   "noise level 3.0");
+      expect_read(hce_out_addr(1, HCE_OUT_NOISE_LEVEL), 32'h000C_0003, 32'h000F_FFFF, HCE_OKAY,
                   "NOISE_LEVEL");
       expect_write(hce_out_addr(1, HCE_OUT_NOISE_LEVEL), 0, 4'hF, HCE_OKAY, "noise level 0");
       clear_status();

@@ -812,22 +812,22 @@ module tb_regs;
     expect_read(A_OUT + 15'h45, 32'h0000_4321);
     expect_read(A_STATUS, 0);
 
-    // Nonzero noise levels below 2.0 are refused with PROG_ERR
+    // Nonzero noise levels below 3.0 are refused with PROG_ERR
     expect_write(A_OUT + 15'h08, 32'h000C_0001, SLVERR);
     axi_read(A_STATUS);
     if (last_rdata != (1 << ST_PROG_ERR)) $fatal(1, "noise refusal flags %h", last_rdata);
     expect_write(A_STATUS, 32'h7FF, OKAY);
-    expect_write(A_OUT + 15'h08, 32'h0000_1FFF, SLVERR);
+    expect_write(A_OUT + 15'h08, 32'h0000_2FFF, SLVERR);
     expect_write(A_OUT + 15'h48, 32'h000B_0003, SLVERR);
     expect_write(A_OUT + 15'h48, 32'h000D_0000, OKAY);
-    expect_write(A_OUT + 15'h48, 32'h000C_0002, OKAY);
-    expect_write(A_OUT + 15'h08, 32'h0000_2000, OKAY);
-    expect_write(A_OUT + 15'h08, 32'h000D_0001, OKAY);
+    expect_write(A_OUT + 15'h48, 32'h000C_0002, SLVERR);
+    expect_write(A_OUT + 15'h08, 32'h0000_3000, OKAY);
+    expect_write(A_OUT + 15'h08, 32'h0001_1800, OKAY);
     expect_write(A_OUT + 15'h48, 32'h000F_0001, OKAY);
     expect_write(A_OUT + 15'h48, 32'hFFF0_0000, OKAY);
     expect_read(A_OUT + 15'h48, 32'h0000_0000);
     expect_write(A_OUT + 15'h48, 32'h0000_0000, OKAY);
-    expect_read(A_OUT + 15'h08, 32'h000D_0001);
+    expect_read(A_OUT + 15'h08, 32'h0001_1800);
     expect_write(A_STATUS, 32'h7FF, OKAY);
 
     // Write-only and trigger registers read zero and act on bit 0

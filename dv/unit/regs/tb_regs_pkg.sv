@@ -294,10 +294,10 @@ package tb_regs_pkg;
       endcase
     endfunction
 
-    static function bit noise_below_two(bit [19:0] level);
+    static function bit noise_below_floor(bit [19:0] level);
       longint mantissa = level[15:0];
       int exponent = level[19:16];
-      return (mantissa != 0) && ((mantissa << exponent) < (longint'(1) << 13));
+      return (mantissa != 0) && ((mantissa << exponent) < (longint'(3) << 12));
     endfunction
 
     static function bit playback_address(bit [14:0] a);
@@ -331,7 +331,7 @@ package tb_regs_pkg;
             return OKAY;
           end
           'h08: begin
-            if (noise_below_two(data[19:0])) begin
+            if (noise_below_floor(data[19:0])) begin
               flag[ST_PROG_ERR] = FLAG_SET;
               return SLVERR;
             end
