@@ -6,10 +6,12 @@
 
 Each --dump LEVEL=FILE names a file of 2^20 consecutive noise samples nu, one
 integer per line, written by the unit testbench with NOISE_LEVEL = LEVEL (hex).
-For each dump the delivered power after the DAC rounding is compared with the
-programmed sigma^2, and the histogram of nu is tested against the normal
-distribution. The transform table is also checked on its own, by the exact
-tail probabilities it gives. Exits with 1 on any failure or missing input.
+A level may have several dumps, one for each generator seed. For each dump the
+delivered power after the DAC rounding is compared with the programmed
+sigma^2, and the histogram of nu is tested against the normal distribution.
+The worst power error of each level is reported with its estimate spread. The
+transform table is also checked on its own, by the exact tail probabilities it
+gives. Exits with 1 on any failure or missing input.
 """
 
 import argparse
@@ -31,6 +33,7 @@ TABLE_PATH = ROOT / "dv/model/hce_noise_table.h"
 # verilog_format: off
 SAMPLES        = 1 << 20
 POWER_LIMIT_DB = 0.1
+LEVEL_FLOOR    = 3.0       # smallest accepted level, DAC LSB rms
 ALPHA          = 0.001     # significance level of every statistical test
 BIN_WIDTH      = 0.1       # sigma
 BIN_RANGE      = 5.0       # sigma, inner bins cover -5 to 5
@@ -62,6 +65,7 @@ def sigma_of(level):
 # Power at the DAC
 # ----------------------------------------------------------------------------
 def check_power(nu, sigma):
+    """Power error and estimate spread in dB."""
     dac = np.floor_divide(nu + NU_SCALE // 2, NU_SCALE)
     power = float(np.mean(dac.astype(np.float64) ** 2))
     raw = float(np.mean((nu.astype(np.float64) / NU_SCALE) ** 2))
@@ -74,6 +78,7 @@ def check_power(nu, sigma):
     check(abs(error_db) <= POWER_LIMIT_DB,
           f"power error {error_db:+.4f} dB (estimate spread {spread_db:.4f} dB), "
           f"limit {POWER_LIMIT_DB} dB")
+    return error_db, spread_db
 
 
 # ----------------------------------------------------------------------------
@@ -222,6 +227,7 @@ def main():
     except (OSError, ValueError) as error:
         check(False, f"cannot read {TABLE_PATH.name}: {error}")
 
+    worst = {}
     for level, path in args.dump:
         sigma = sigma_of(level)
         print(f"level {level:05X}, sigma {sigma:g} DAC LSB, {path}")
@@ -230,11 +236,20 @@ def main():
         except (OSError, ValueError) as error:
             check(False, f"cannot read {path}: {error}")
             continue
-        if len(nu) != SAMPLES or sigma < 2.0:
-            check(False, f"{len(nu)} samples at sigma {sigma}, need {SAMPLES} at 2.0 or more")
+        if len(nu) != SAMPLES or sigma < LEVEL_FLOOR:
+            check(False, f"{len(nu)} samples at sigma {sigma}, "
+                         f"need {SAMPLES} at {LEVEL_FLOOR} or more")
             continue
-        check_power(nu, sigma)
+        error_db, spread_db = check_power(nu, sigma)
+        if level not in worst or abs(error_db) > abs(worst[level][0]):
+            worst[level] = (error_db, spread_db, path.name)
         check_histogram(nu, sigma)
+
+    print("worst power error of each level")
+    for level, (error_db, spread_db, name) in sorted(worst.items()):
+        seeds = sum(1 for item, _ in args.dump if item == level)
+        print(f"  level {level:05X} (sigma {sigma_of(level):g}): {error_db:+.4f} dB, "
+              f"estimate spread {spread_db:.4f} dB, worst of {seeds} dumps ({name})")
 
     if failures:
         print(f"noise_stats: {len(failures)} checks failed")

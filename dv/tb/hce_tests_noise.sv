@@ -18,7 +18,7 @@ package hce_tests_noise_pkg;
   localparam longint NOISE_CLOCKS = 131072;
 
   // Levels as NOISE_LEVEL words, mantissa * 2^(exponent - 12) LSB rms
-  localparam bit [31:0] LEVEL_2    = 32'h0000_2000;
+  localparam bit [31:0] LEVEL_3    = 32'h0000_3000;
   localparam bit [31:0] LEVEL_300  = 32'h0006_4B00;
   localparam bit [31:0] LEVEL_4096 = 32'h000C_1000;
   localparam bit [31:0] LEVEL_6000 = 32'h000C_1770;
@@ -246,7 +246,7 @@ package hce_tests_noise_pkg;
       until_clock(40000);
       set_level(1, LEVEL_4096, accepted);
       until_clock(80000);
-      set_level(1, LEVEL_2, accepted);
+      set_level(1, LEVEL_3, accepted);
       until_output_clock(NOISE_START + NOISE_CLOCKS - 1);
       $display("noise_bits: %0d words of each output from the reset seed, %0d/%0d nonzero codes",
                meter.words[0], meter.nonzero[0], meter.nonzero[1]);
@@ -323,46 +323,96 @@ package hce_tests_noise_pkg;
   // ==========================================================================
   // noise_power: delivered power against the programmed level
   // ==========================================================================
+  // Every level is measured on both outputs from four seeds, the reset seeds
+  // and three written ones, and the worst error of each level is reported.
   class hce_test_noise_power extends hce_noise_test;
+    localparam int Seeds  = 4;
+    localparam int Levels = 3;
+
+    bit [31:0] levels[Levels];
+    real       sigmas[Levels];
+    longint    clocks[Levels];
+    real       worst[Levels];
+    string     worst_source[Levels];
+    longint    start;
+
     function new(hce_env env);
       super.new("noise_power", env);
+      levels = '{LEVEL_3, LEVEL_300, LEVEL_6000};
+      sigmas = '{3.0, 300.0, 6000.0};
+      // The floor gets 2^20 values of each output, because the code rounding
+      // alone adds 0.040 dB there.
+      clocks = '{NOISE_CLOCKS, NOISE_CLOCKS / 4, NOISE_CLOCKS / 4};
     endfunction
 
     virtual function longint clock_limit();
-      return 2 * NOISE_CLOCKS;
+      return 8 * NOISE_CLOCKS;
     endfunction
 
-    // The smallest level needs the full 2^20 samples of each output, because
-    // the code rounding alone adds 0.09 dB there.
-    task measure(bit [31:0] level, real sigma, longint clocks);
+    // Relative spread of a power estimate from n Gaussian values, sqrt(2 / n)
+    function real spread_db(longint values);
+      return 10.0 * $log10(1.0 + $sqrt(2.0 / real'(values)));
+    endfunction
+
+    function bit [31:0] seed_word(int seed, int port, int word);
+      return 32'h9E37_79B9 * (8 * seed + 4 * port + word + 1);
+    endfunction
+
+    // Both outputs restart from seed number seed, and start holds the first
+    // output clock of the later of the two new sequences
+    task restart(int seed);
+      hce_seed_t words;
+      longint    accepted;
+      start = 0;
+      for (int port = 0; port < 2; port++) begin
+        for (int word = 0; word < 4; word++)
+          words[word] = seed_word(seed, port, word);
+        write_seed(port, words);
+        reseed_at(port, now() + 4, accepted);
+        if (accepted + NOISE_LAG > start)
+          start = accepted + NOISE_LAG;
+      end
+    endtask
+
+    task measure(int seed, int index);
       longint    accepted;
       longint    first;
       real       target;
       real       error;
+      real       magnitude;
+      real       spread;
       bit [31:0] value;
       write_ok(hce_out_addr(0, HCE_OUT_SAT_CLEAR), 1);
       write_ok(hce_out_addr(1, HCE_OUT_SAT_CLEAR), 1);
       write_ok(HCE_REG_STATUS, 32'd1 << HCE_ST_SAT);
-      set_level(0, level, accepted);
-      set_level(1, level, accepted);
+      set_level(0, levels[index], accepted);
+      set_level(1, levels[index], accepted);
       first = accepted - NOISE_LEAD;
-      if (first < NOISE_START)
-        first = NOISE_START;
-      meter.window(first, first + clocks - 1);
-      until_output_clock(first + clocks - 1);
-      target = sigma * sigma;
+      if (first < start)
+        first = start;
+      meter.window(first, first + clocks[index] - 1);
+      until_output_clock(first + clocks[index] - 1);
+      target = sigmas[index] * sigmas[index];
       for (int port = 0; port < 2; port++) begin
         error = 10.0 * $log10(meter.power(port) / target);
-        $display("noise_power: output %0d level %0.1f: %0d values, power %0.4f, %+0.4f dB, %0d at the rails",
-                 port, sigma, meter.values[port], meter.power(port), error, meter.rails[port]);
-        scoreboard.check(meter.values[port] == 8 * clocks,
+        spread = spread_db(meter.values[port]);
+        $display("noise_power: seed %0d output %0d level %0.1f: %0d values, power %0.4f, error %0.4f dB, spread %0.4f dB, %0d at the rails",
+                 seed, port, sigmas[index], meter.values[port], meter.power(port), error, spread,
+                 meter.rails[port]);
+        magnitude = (error < 0.0) ? -error : error;
+        if (magnitude > worst[index]) begin
+          worst[index] = magnitude;
+          worst_source[index] = $sformatf("error %0.4f dB, seed %0d output %0d, spread %0.4f dB",
+                                          error, seed, port, spread);
+        end
+        scoreboard.check(meter.values[port] == 8 * clocks[index],
                          $sformatf("output %0d: %0d values measured", port, meter.values[port]));
         scoreboard.check(error < 0.1 && error > -0.1,
-                         $sformatf("output %0d level %0.1f: delivered power %+0.4f dB", port, sigma,
-                                   error));
+                         $sformatf("seed %0d output %0d level %0.1f: delivered power error %0.4f dB",
+                                   seed, port, sigmas[index], error));
         scoreboard.check(meter.rails[port] == 0,
-                         $sformatf("output %0d level %0.1f: %0d codes saturated", port, sigma,
-                                   meter.rails[port]));
+                         $sformatf("output %0d level %0.1f: %0d codes saturated", port,
+                                   sigmas[index], meter.rails[port]));
         read_data(hce_out_addr(port, HCE_OUT_SAT_I), value);
         scoreboard.check(value == 0, $sformatf("output %0d SAT_I %0d", port, value));
         read_data(hce_out_addr(port, HCE_OUT_SAT_Q), value);
@@ -376,16 +426,29 @@ package hce_tests_noise_pkg;
       hce_axi_item item;
       start_meter();
 
-      // Levels just below 2.0 are refused
-      write(hce_out_addr(0, HCE_OUT_NOISE_LEVEL), 32'h0000_1FFF, item);
-      scoreboard.check(item.resp == 2'(HCE_RESP_SLVERR), "level 0x01FFF refused");
-      write(hce_out_addr(1, HCE_OUT_NOISE_LEVEL), 32'h0001_0FFF, item);
-      scoreboard.check(item.resp == 2'(HCE_RESP_SLVERR), "level 0x10FFF refused");
+      // The old floor and levels just below 3.0 are refused
+      write(hce_out_addr(0, HCE_OUT_NOISE_LEVEL), 32'h0000_2FFF, item);
+      scoreboard.check(item.resp == 2'(HCE_RESP_SLVERR), "level 0x02FFF refused");
+      write(hce_out_addr(1, HCE_OUT_NOISE_LEVEL), 32'h0001_17FF, item);
+      scoreboard.check(item.resp == 2'(HCE_RESP_SLVERR), "level 0x117FF refused");
+      write(hce_out_addr(1, HCE_OUT_NOISE_LEVEL), 32'h0000_2000, item);
+      scoreboard.check(item.resp == 2'(HCE_RESP_SLVERR), "level 2.0 refused");
       write_ok(HCE_REG_STATUS, 32'd1 << HCE_ST_PROG_ERR);
 
-      measure(LEVEL_2, 2.0, NOISE_CLOCKS);
-      measure(LEVEL_300, 300.0, NOISE_CLOCKS / 4);
-      measure(LEVEL_6000, 6000.0, NOISE_CLOCKS / 4);
+      // Reset seeds first, then three written seeds
+      start = NOISE_START;
+      for (int index = 0; index < Levels; index++)
+        worst[index] = -1.0;
+      for (int seed = 0; seed < Seeds; seed++) begin
+        if (seed > 0)
+          restart(seed);
+        for (int index = 0; index < Levels; index++)
+          measure(seed, index);
+      end
+
+      for (int index = 0; index < Levels; index++)
+        $display("noise_power: worst of %0d seeds at level %0.1f: %s", Seeds, sigmas[index],
+                 worst_source[index]);
     endtask
   endclass
 

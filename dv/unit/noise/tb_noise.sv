@@ -363,6 +363,8 @@ module tb_noise;
   initial begin
     string dump_name;
     logic [19:0] dump_level;
+    logic [127:0] dump_seed;
+    longint dump_start;
     logic [19:0] levels[5];
 
     // Reset is asserted as an edge before the first clock edge
@@ -381,16 +383,23 @@ module tb_noise;
       seed[inst]   = reset_seed(inst);
     end
 
-    // Dump mode: one level, 2^20 values of output 0 from reset
+    // Dump mode: one level, 2^20 values of output 0 from reset, or from
+    // +seed, whose reseed cancels the start from the reset seed
     if ($value$plusargs("dump=%s", dump_name)) begin
       if (!$value$plusargs("level=%h", dump_level)) $fatal(1, "+dump needs +level");
       dump_file = $fopen(dump_name, "w");
       if (dump_file == 0) $fatal(1, "cannot open %s", dump_name);
       apply_reset();
       wait_cycle(8);
+      dump_start = RESET_START;
+      if ($value$plusargs("seed=%h", dump_seed)) begin
+        seed[0] = dump_seed;
+        do_reseed(0, k_first);
+        dump_start = k_first + START_DELAY;
+      end
       write_level(0, dump_level);
       write_level(1, dump_level);
-      run_until_clock(RESET_START + RUN_CLOCKS + 1);
+      run_until_clock(dump_start + RUN_CLOCKS + 1);
       $fclose(dump_file);
       if (dumped != RUN_VALUES) $fatal(1, "%0d values dumped, %0d due", dumped, RUN_VALUES);
       $display("TEST PASSED tb_noise dump: %0d values at level %h compared and written to %s",
