@@ -51,14 +51,14 @@ def load_waivers():
 
 
 def locate(lines, index, old):
-    """The drawn line, or the one line with the same text after an edit
-    above it has moved it."""
+    """The drawn line, or the line with the same text nearest to it after an
+    edit above it has moved it."""
     def code(line):
         return line.split("//", 1)[0].strip()
-    if 0 <= index < len(lines) and code(lines[index]) == old:
-        return index
     matches = [number for number, line in enumerate(lines) if code(line) == old]
-    return matches[0] if len(matches) == 1 else None
+    if not matches:
+        return None
+    return min(matches, key=lambda number: abs(number - index))
 
 
 def make_copy(row):
