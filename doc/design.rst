@@ -79,10 +79,10 @@ HCE_LAT_ROW (6)    E(m)                                   block row of clock m
                                                           registered at E(m + 6)
 HCE_LAT_MEM (5)    row registered                         blocks registered
 HCE_LAT_FARROW     blocks registered                      interpolated samples
-(20)                                                      registered
-HCE_LAT_COMB (10)  interpolated samples registered        DAC word registered
-HCE_LATENCY (41)   E(m)                                   DAC word of output
-                                                          clock m, E(m + 41)
+(12)                                                      registered
+HCE_LAT_COMB (11)  interpolated samples registered        DAC word registered
+HCE_LATENCY (34)   E(m)                                   DAC word of output
+                                                          clock m, E(m + 34)
 =================  =====================================  ======================
 
 A signal registered at E(x) is stable in the clock period after E(x) and is
@@ -179,7 +179,7 @@ tc_row       12 x 14                 E(m + 6)        delay memory
 tc_sel       12 x 4 x 1              E(m + 11)       Farrow bank
 tc_offset    OUTPUTS x 12 x 4 x 6    E(m + 11)       Farrow bank
 tc_mu        OUTPUTS x 12 x 4 x 16   E(m + 11)       Farrow bank
-tc_coef      OUTPUTS x 12 x 4 x 36   E(m + 31)       combiner
+tc_coef      OUTPUTS x 12 x 4 x 36   E(m + 23)       combiner
 tc_clamp_ev  12                      any             registers
 ===========  ======================  ==============  ============
 
@@ -220,23 +220,70 @@ newest rows for all replicas.
 hce_farrow_bank
 ---------------
 
-hce_farrow_bank serves one output. It takes ``mem_block``, ``mem_block_prev``,
-``tc_sel``, ``tc_offset`` and ``tc_mu`` at E(m + 11), selects each window,
-applies the subfilters and the Horner evaluation exactly as the interface
-specification defines, and registers ``fb_y`` (12 x 4 x 36, 18-bit I low, Q
-high) at E(m + 31). The window select is a 64-to-1 choice of position per
-window sample.
+hce_farrow_bank has the parameter ``INPUTS``. Each input is one delay
+memory, and all inputs share ``tc_sel``, ``tc_offset`` and ``tc_mu``. The
+Duplex build has one bank with two inputs, because both directions use one
+tap set, and the Array build has one bank of one input for each output,
+because the outputs have their own offsets and fractions. Input i takes its
+blocks at ``[i * 12 * 1536 +: 12 * 1536]`` of ``mem_block`` and
+``mem_block_prev`` and drives ``fb_y`` at ``[i * 48 * 36 +: 48 * 36]``.
+
+The bank takes its inputs at E(m + 11), selects each window, applies the
+subfilters and the Horner evaluation exactly as the interface specification
+defines, and registers ``fb_y`` (12 x 4 x 36, 18-bit I low, Q high) at
+E(m + 23). The window select is a 64-to-1 choice of position per window
+sample. Each lane holds one centered fraction chain for all its inputs.
+
+The stages of a lane are listed in the following table.
+
+======  ===========================================================
+Stage   Work
+======  ===========================================================
+1       block select, coarse window shift by ``offset[5:2]``
+2       fine shift by ``offset[1:0]``, pair sums and differences
+3       constant products, summed by groups of two pairs
+4       group sum, rounding to b(m)
+5, 6    Horner step m = 3: partial products of h and u, then their
+        sum with b(3) and the rounding constant
+7, 8    Horner step m = 2
+9, 10   Horner step m = 1
+11, 12  Horner step m = 0, ``fb_y`` registered
+======  ===========================================================
+
+Each product h * u is split at fraction bit 8 into two 18 x 8 products, so
+that no stage holds a whole 18 x 16 multiply. The low 8 bits of the lower
+part never reach the rounded result, so they are not registered. The lane
+has no padding: HCE_LAT_FARROW must equal its 12 stages, and elaboration
+fails otherwise.
 
 hce_combiner
 ------------
 
 hce_combiner serves one output. It takes ``fb_y`` and ``tc_coef`` at
-E(m + 31) and the noise samples ``noise_i`` and ``noise_q`` (4 x 24 bits) at
-E(m + 35), and registers the DAC word at E(m + 41). An attenuation or format
+E(m + 23) and the noise samples ``noise_i`` and ``noise_q`` (4 x 24 bits) at
+E(m + 28), and registers the DAC word at E(m + 34). An attenuation or format
 value first sampled from hce_regs at E(k + 3) applies to the DAC word launched
 at E(k + 8). It owns the saturation counters, cleared by ``regs_sat_clear``,
-and pulses ``comb_sat_ev`` on any saturation. It holds its outputs at zero
-until E(HCE_LATENCY) with a reset counter.
+and pulses ``comb_sat_ev`` on any saturation. The counts leave the unit from
+their own output registers, one clock behind the counters. It holds its
+outputs at zero until E(HCE_LATENCY) with a reset counter.
+
+The stages are listed in the following table.
+
+======  ===========================================================
+Stage   Work
+======  ===========================================================
+1       ``fb_y`` and ``tc_coef`` registered at the unit border
+2       partial products, each 18 x 18 product as two 18 x 9 parts
+3       real and imaginary parts of each tap product
+4 to 7  exact 12-tap sum per lane and component, beside which the
+        noise (with the rounding constant), ATT and OUT_CTRL are
+        sampled at stage 6
+8       attenuation partial products
+9       recombined scaled sum
+10      noise add, rounding shift
+11      saturation, format, DAC word and saturation flags
+======  ===========================================================
 
 hce_noise
 ---------
@@ -244,7 +291,7 @@ hce_noise
 hce_noise serves one output (parameter ``OUTPUT_INDEX``). It takes
 ``regs_noise_level``, ``regs_noise_reseed`` and ``regs_seed`` from hce_regs
 and registers ``noise_i`` and ``noise_q`` (lane k at ``[24k +: 24]``) for
-output clock m at E(m + 35). Each lane of the LCG is a ring of 4 registers
+output clock m at E(m + 28). Each lane of the LCG is a ring of 4 registers
 that leaps 32 values a clock, and each lane of the MRG a ring of 8 registers
 that computes a block of 8 values from the block 8 clocks earlier, so no loop
 holds more than one constant multiply and a short add tree. A restart fills

@@ -114,7 +114,7 @@ DAC word carrying output samples 4m to 4m + 3 (lane k is sample 4m + k) is
 launched from the output register at edge E(m + L) and is seen by a monitor
 at E(m + L + 1). L is a constant of the design, the same in both builds and
 for every register setting, and is readable in the LATENCY register. In this
-release L is 41 clocks.
+release L is 34 clocks.
 
 DAC words launched before E(L) carry zeros (code 0 in two's complement).
 
@@ -320,7 +320,7 @@ Offset   Name         Access  Reset         Fields
 0x0004   CONFIG       RO      see fields    [3:0] build (0 Duplex, 1 Array),
                                             [15:8] taps (12), [23:16] W,
                                             [31:24] M
-0x0008   LATENCY      RO      41            [7:0] L in clocks
+0x0008   LATENCY      RO      34            [7:0] L in clocks
 0x000C   COMMIT_LEAD  RO      64            Commit lead in samples
 0x0010   S_MIN        RO      128           Group spacing in samples
 0x0020   STATUS       W1C     0             Sticky flags, section 5.2
@@ -802,18 +802,18 @@ Each sequence has a start output clock m0. In output clock m >= m0, lane k
 (k = 0 to 3) uses the noise value of index ``8 * (m - m0) + 2 * k`` for I and
 ``8 * (m - m0) + 2 * k + 1`` for Q. The combiner takes these samples with the
 word of output clock m, and the DAC word carrying them is launched at
-E(m + 41).
+E(m + 34).
 
 Reset and reseed
 ~~~~~~~~~~~~~~~~
 
-Reset starts a sequence from the seed reset values with m0 = 492, and every
+Reset starts a sequence from the seed reset values with m0 = 499, and every
 output clock before it has nu = 0. This is the same as a reseed accepted at
 clock k = -3.
 
 A write of one to NOISE_CTRL bit 0 accepted at clock k is a reseed. It
 restarts the sequence from the seed registers as they are after every write
-accepted before clock k, with ``m0 = k + 495``. Output clocks before m0 keep
+accepted before clock k, with ``m0 = k + 502``. Output clocks before m0 keep
 the previous sequence, so the noise has no gap. A reseed accepted at clock k'
 with ``k < k' <= k + 513`` cancels the reseed at k, and only the later one
 takes effect. A write to the seed registers without a reseed changes nothing.
@@ -822,7 +822,7 @@ Level changes
 ~~~~~~~~~~~~~
 
 A write to NOISE_LEVEL accepted at clock k applies to every output clock
-``m >= k - 27``, which is every DAC word launched at E(k + 14) and later. All
+``m >= k - 20``, which is every DAC word launched at E(k + 14) and later. All
 eight samples of an output clock use one level.
 
 The timing rules are summarized in the following table.
@@ -830,12 +830,12 @@ The timing rules are summarized in the following table.
 ==========================================  ===================================
 Event                                       Effect
 ==========================================  ===================================
-Reset                                       nu = 0 before output clock 492,
+Reset                                       nu = 0 before output clock 499,
                                             sequence from the reset seed from
-                                            output clock 492
+                                            output clock 499
 Reseed accepted at clock k                  New sequence from output clock
-                                            k + 495
+                                            k + 502
 Reseed at k' after a reseed at k,           The reseed at k is cancelled
 k < k' <= k + 513
-NOISE_LEVEL write accepted at clock k       Output clocks k - 27 and later
+NOISE_LEVEL write accepted at clock k       Output clocks k - 20 and later
 ==========================================  ===================================

@@ -33,16 +33,16 @@ module hce_comb_scale (
   // ---------------------------------------------------------------------------
   // Attenuation, one copy per unit
   // ---------------------------------------------------------------------------
-  // Each of the eight units keeps its own stage 6 copy of ATT. One shared
+  // Each of the eight units keeps its own stage 7 copy of ATT. One shared
   // register would drive 16 multipliers and miss the clock.
-  reg [HCE_ATT_WIDTH-1:0] att_s6;
+  reg [HCE_ATT_WIDTH-1:0] att_s7;
 
   always @(posedge clk) begin
-    att_s6 <= att;
+    att_s7 <= att;
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 7: partial products
+  // Stage 8: partial products
   // ---------------------------------------------------------------------------
   // The 40 x 16 product is cut into three narrow products, which are
   // shallower than two 20-bit ones at the same area. Only the top part of
@@ -50,45 +50,45 @@ module hce_comb_scale (
   wire signed [HIGH_WIDTH-1:0] sum_high = sum[SUM_WIDTH-1:2*PART_WIDTH];
   wire [PART_WIDTH-1:0] sum_mid = sum[2*PART_WIDTH-1:PART_WIDTH];
   wire [PART_WIDTH-1:0] sum_low = sum[PART_WIDTH-1:0];
-  wire signed [HCE_ATT_WIDTH:0] att_signed = {1'b0, att_s6};
+  wire signed [HCE_ATT_WIDTH:0] att_signed = {1'b0, att_s7};
 
-  reg signed [HIGH_PROD_WIDTH-1:0] prod_high_s7;
-  reg [PART_PROD_WIDTH-1:0] prod_mid_s7;
-  reg [PART_PROD_WIDTH-1:0] prod_low_s7;
-  reg signed [NOISE_ROUND_WIDTH-1:0] noise_round_s7;
-
-  always @(posedge clk) begin
-    prod_high_s7   <= sum_high * att_signed;
-    prod_mid_s7    <= sum_mid * att_s6;
-    prod_low_s7    <= sum_low * att_s6;
-    noise_round_s7 <= noise_round;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 8: recombine
-  // ---------------------------------------------------------------------------
-  wire signed [SCALED_WIDTH-1:0] high_aligned = {prod_high_s7, {(2 * PART_WIDTH) {1'b0}}};
-  wire signed [SCALED_WIDTH-1:0] mid_aligned = {{MID_PAD{1'b0}}, prod_mid_s7, {PART_WIDTH{1'b0}}};
-  wire signed [SCALED_WIDTH-1:0] low_aligned = {{LOW_PAD{1'b0}}, prod_low_s7};
-
-  reg signed [SCALED_WIDTH-1:0] scaled_s8;
+  reg signed [HIGH_PROD_WIDTH-1:0] prod_high_s8;
+  reg [PART_PROD_WIDTH-1:0] prod_mid_s8;
+  reg [PART_PROD_WIDTH-1:0] prod_low_s8;
   reg signed [NOISE_ROUND_WIDTH-1:0] noise_round_s8;
 
   always @(posedge clk) begin
-    scaled_s8      <= high_aligned + mid_aligned + low_aligned;
-    noise_round_s8 <= noise_round_s7;
+    prod_high_s8   <= sum_high * att_signed;
+    prod_mid_s8    <= sum_mid * att_s7;
+    prod_low_s8    <= sum_low * att_s7;
+    noise_round_s8 <= noise_round;
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 9: noise, rounding and shift
+  // Stage 9: recombine
+  // ---------------------------------------------------------------------------
+  wire signed [SCALED_WIDTH-1:0] high_aligned = {prod_high_s8, {(2 * PART_WIDTH) {1'b0}}};
+  wire signed [SCALED_WIDTH-1:0] mid_aligned = {{MID_PAD{1'b0}}, prod_mid_s8, {PART_WIDTH{1'b0}}};
+  wire signed [SCALED_WIDTH-1:0] low_aligned = {{LOW_PAD{1'b0}}, prod_low_s8};
+
+  reg signed [SCALED_WIDTH-1:0] scaled_s9;
+  reg signed [NOISE_ROUND_WIDTH-1:0] noise_round_s9;
+
+  always @(posedge clk) begin
+    scaled_s9      <= high_aligned + mid_aligned + low_aligned;
+    noise_round_s9 <= noise_round_s8;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 10: noise, rounding and shift
   // ---------------------------------------------------------------------------
   // noise_round already holds nu + 2^7, so one add gives both the noise term
   // nu * 2^21 and the rounding constant 2^28.
-  wire noise_sign = noise_round_s8[NOISE_ROUND_WIDTH-1];
+  wire noise_sign = noise_round_s9[NOISE_ROUND_WIDTH-1];
   wire signed [SCALED_WIDTH-1:0] noise_aligned = {
-    {NOISE_PAD{noise_sign}}, noise_round_s8, {HCE_NOISE_ALIGN{1'b0}}
+    {NOISE_PAD{noise_sign}}, noise_round_s9, {HCE_NOISE_ALIGN{1'b0}}
   };
-  wire signed [SCALED_WIDTH-1:0] total = scaled_s8 + noise_aligned;
+  wire signed [SCALED_WIDTH-1:0] total = scaled_s9 + noise_aligned;
 
   always @(posedge clk) begin
     value <= total[SCALED_WIDTH-1:HCE_OUT_SHIFT];

@@ -25,9 +25,9 @@ module hce_comb_tree (
   // +-2^35, so the sum of 12 fits 40 bits although the usual bound asks for 41.
 
   // ---------------------------------------------------------------------------
-  // Stage 3: pairs
+  // Stage 4: pairs
   // ---------------------------------------------------------------------------
-  reg [PAIRS*PAIR_WIDTH-1:0] pair_s3;
+  reg [PAIRS*PAIR_WIDTH-1:0] pair_s4;
 
   genvar p;
   generate
@@ -38,54 +38,54 @@ module hce_comb_tree (
       wire signed [PAIR_WIDTH-1:0] second_wide = {second[TERM_WIDTH-1], second};
 
       always @(posedge clk) begin
-        pair_s3[p*PAIR_WIDTH+:PAIR_WIDTH] <= first_wide + second_wide;
+        pair_s4[p*PAIR_WIDTH+:PAIR_WIDTH] <= first_wide + second_wide;
       end
     end
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Stage 4: quads
+  // Stage 5: quads
   // ---------------------------------------------------------------------------
-  reg [QUADS*QUAD_WIDTH-1:0] quad_s4;
+  reg [QUADS*QUAD_WIDTH-1:0] quad_s5;
 
   genvar q;
   generate
     for (q = 0; q < QUADS; q = q + 1) begin : g_quad
-      wire [PAIR_WIDTH-1:0] first = pair_s3[(2*q)*PAIR_WIDTH+:PAIR_WIDTH];
-      wire [PAIR_WIDTH-1:0] second = pair_s3[(2*q+1)*PAIR_WIDTH+:PAIR_WIDTH];
+      wire [PAIR_WIDTH-1:0] first = pair_s4[(2*q)*PAIR_WIDTH+:PAIR_WIDTH];
+      wire [PAIR_WIDTH-1:0] second = pair_s4[(2*q+1)*PAIR_WIDTH+:PAIR_WIDTH];
       wire signed [QUAD_WIDTH-1:0] first_wide = {first[PAIR_WIDTH-1], first};
       wire signed [QUAD_WIDTH-1:0] second_wide = {second[PAIR_WIDTH-1], second};
 
       always @(posedge clk) begin
-        quad_s4[q*QUAD_WIDTH+:QUAD_WIDTH] <= first_wide + second_wide;
+        quad_s5[q*QUAD_WIDTH+:QUAD_WIDTH] <= first_wide + second_wide;
       end
     end
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Stage 5: eight taps, the last four carried
+  // Stage 6: eight taps, the last four carried
   // ---------------------------------------------------------------------------
-  wire [QUAD_WIDTH-1:0] quad_0 = quad_s4[0*QUAD_WIDTH+:QUAD_WIDTH];
-  wire [QUAD_WIDTH-1:0] quad_1 = quad_s4[1*QUAD_WIDTH+:QUAD_WIDTH];
-  wire [QUAD_WIDTH-1:0] quad_2 = quad_s4[2*QUAD_WIDTH+:QUAD_WIDTH];
+  wire [QUAD_WIDTH-1:0] quad_0 = quad_s5[0*QUAD_WIDTH+:QUAD_WIDTH];
+  wire [QUAD_WIDTH-1:0] quad_1 = quad_s5[1*QUAD_WIDTH+:QUAD_WIDTH];
+  wire [QUAD_WIDTH-1:0] quad_2 = quad_s5[2*QUAD_WIDTH+:QUAD_WIDTH];
   wire signed [SUM_WIDTH-1:0] quad_0_wide = {quad_0[QUAD_WIDTH-1], quad_0};
   wire signed [SUM_WIDTH-1:0] quad_1_wide = {quad_1[QUAD_WIDTH-1], quad_1};
 
-  reg signed [SUM_WIDTH-1:0] octet_s5;
-  reg signed [QUAD_WIDTH-1:0] rest_s5;
+  reg signed [SUM_WIDTH-1:0] octet_s6;
+  reg signed [QUAD_WIDTH-1:0] rest_s6;
 
   always @(posedge clk) begin
-    octet_s5 <= quad_0_wide + quad_1_wide;
-    rest_s5  <= quad_2;
+    octet_s6 <= quad_0_wide + quad_1_wide;
+    rest_s6  <= quad_2;
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 6: total
+  // Stage 7: total
   // ---------------------------------------------------------------------------
-  wire signed [SUM_WIDTH-1:0] rest_wide = {rest_s5[QUAD_WIDTH-1], rest_s5};
+  wire signed [SUM_WIDTH-1:0] rest_wide = {rest_s6[QUAD_WIDTH-1], rest_s6};
 
   always @(posedge clk) begin
-    sum <= octet_s5 + rest_wide;
+    sum <= octet_s6 + rest_wide;
   end
 
 endmodule

@@ -45,15 +45,15 @@ module hce_combiner (
   output reg [HCE_DAC_BUS_WIDTH-1:0] dac_i;
   output reg [HCE_DAC_BUS_WIDTH-1:0] dac_q;
   output reg comb_sat_ev;
-  output wire [HCE_SAT_COUNT_WIDTH-1:0] comb_sat_i;
-  output wire [HCE_SAT_COUNT_WIDTH-1:0] comb_sat_q;
+  output reg [HCE_SAT_COUNT_WIDTH-1:0] comb_sat_i;
+  output reg [HCE_SAT_COUNT_WIDTH-1:0] comb_sat_q;
 
   // ---------------------------------------------------------------------------
-  // Stages 1 and 2: tap products
+  // Stages 1 to 3: tap products
   // ---------------------------------------------------------------------------
   // Terms are regrouped lane-major here so that each tree takes one slice.
-  wire [ELEMENTS*TERM_WIDTH-1:0] term_i_s2;
-  wire [ELEMENTS*TERM_WIDTH-1:0] term_q_s2;
+  wire [ELEMENTS*TERM_WIDTH-1:0] term_i_s3;
+  wire [ELEMENTS*TERM_WIDTH-1:0] term_q_s3;
 
   genvar t;
   genvar k;
@@ -67,8 +67,8 @@ module hce_combiner (
             .clk   (clk),
             .coef  (tc_coef[SOURCE*2*HCE_COEF_WIDTH+:2*HCE_COEF_WIDTH]),
             .sample(fb_y[SOURCE*2*HCE_INTERP_WIDTH+:2*HCE_INTERP_WIDTH]),
-            .term_i(term_i_s2[TARGET*TERM_WIDTH+:TERM_WIDTH]),
-            .term_q(term_q_s2[TARGET*TERM_WIDTH+:TERM_WIDTH])
+            .term_i(term_i_s3[TARGET*TERM_WIDTH+:TERM_WIDTH]),
+            .term_q(term_q_s3[TARGET*TERM_WIDTH+:TERM_WIDTH])
         );
       end
     end
@@ -77,10 +77,10 @@ module hce_combiner (
   // ---------------------------------------------------------------------------
   // Noise with the rounding constant
   // ---------------------------------------------------------------------------
-  reg [HCE_LANES*NOISE_ROUND_WIDTH-1:0] noise_round_i_s5;
-  reg [HCE_LANES*NOISE_ROUND_WIDTH-1:0] noise_round_q_s5;
   reg [HCE_LANES*NOISE_ROUND_WIDTH-1:0] noise_round_i_s6;
   reg [HCE_LANES*NOISE_ROUND_WIDTH-1:0] noise_round_q_s6;
+  reg [HCE_LANES*NOISE_ROUND_WIDTH-1:0] noise_round_i_s7;
+  reg [HCE_LANES*NOISE_ROUND_WIDTH-1:0] noise_round_q_s7;
 
   generate
     for (k = 0; k < HCE_LANES; k = k + 1) begin : g_noise
@@ -88,87 +88,87 @@ module hce_combiner (
       wire [HCE_NOISE_WIDTH-1:0] lane_q = noise_q[k*HCE_NOISE_WIDTH+:HCE_NOISE_WIDTH];
 
       always @(posedge clk) begin
-        noise_round_i_s5[k*NOISE_ROUND_WIDTH+:NOISE_ROUND_WIDTH] <=
+        noise_round_i_s6[k*NOISE_ROUND_WIDTH+:NOISE_ROUND_WIDTH] <=
             {lane_i[HCE_NOISE_WIDTH-1], lane_i} + NOISE_ROUND;
-        noise_round_q_s5[k*NOISE_ROUND_WIDTH+:NOISE_ROUND_WIDTH] <=
+        noise_round_q_s6[k*NOISE_ROUND_WIDTH+:NOISE_ROUND_WIDTH] <=
             {lane_q[HCE_NOISE_WIDTH-1], lane_q} + NOISE_ROUND;
       end
     end
   endgenerate
 
   always @(posedge clk) begin
-    noise_round_i_s6 <= noise_round_i_s5;
-    noise_round_q_s6 <= noise_round_q_s5;
+    noise_round_i_s7 <= noise_round_i_s6;
+    noise_round_q_s7 <= noise_round_q_s6;
   end
 
   // ---------------------------------------------------------------------------
   // Output settings
   // ---------------------------------------------------------------------------
-  // ATTEN and OUT_CTRL are sampled once, beside stage 5, and travel with the
+  // ATTEN and OUT_CTRL are sampled once, beside stage 6, and travel with the
   // word. This makes a write take effect at exactly one DAC word. The scale
-  // units hold the stage 6 copies of ATT.
-  reg [HCE_ATT_WIDTH-1:0] att_s5;
-  reg format_s5;
+  // units hold the stage 7 copies of ATT.
+  reg [HCE_ATT_WIDTH-1:0] att_s6;
   reg format_s6;
   reg format_s7;
   reg format_s8;
   reg format_s9;
+  reg format_s10;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      att_s5    <= HCE_ATT_UNITY;
-      format_s5 <= 1'b0;
-      format_s6 <= 1'b0;
-      format_s7 <= 1'b0;
-      format_s8 <= 1'b0;
-      format_s9 <= 1'b0;
+      att_s6     <= HCE_ATT_UNITY;
+      format_s6  <= 1'b0;
+      format_s7  <= 1'b0;
+      format_s8  <= 1'b0;
+      format_s9  <= 1'b0;
+      format_s10 <= 1'b0;
     end else begin
-      att_s5    <= regs_att;
-      format_s5 <= regs_format;
-      format_s6 <= format_s5;
-      format_s7 <= format_s6;
-      format_s8 <= format_s7;
-      format_s9 <= format_s8;
+      att_s6     <= regs_att;
+      format_s6  <= regs_format;
+      format_s7  <= format_s6;
+      format_s8  <= format_s7;
+      format_s9  <= format_s8;
+      format_s10 <= format_s9;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stages 3 to 9: sum, scale and round per lane
+  // Stages 4 to 10: sum, scale and round per lane
   // ---------------------------------------------------------------------------
-  wire [HCE_LANES*VALUE_WIDTH-1:0] value_i_s9;
-  wire [HCE_LANES*VALUE_WIDTH-1:0] value_q_s9;
+  wire [HCE_LANES*VALUE_WIDTH-1:0] value_i_s10;
+  wire [HCE_LANES*VALUE_WIDTH-1:0] value_q_s10;
 
   generate
     for (k = 0; k < HCE_LANES; k = k + 1) begin : g_sum
-      wire signed [SUM_WIDTH-1:0] sum_i_s6;
-      wire signed [SUM_WIDTH-1:0] sum_q_s6;
+      wire signed [SUM_WIDTH-1:0] sum_i_s7;
+      wire signed [SUM_WIDTH-1:0] sum_q_s7;
 
       hce_comb_tree u_tree_i (
           .clk  (clk),
-          .terms(term_i_s2[k*HCE_TAPS*TERM_WIDTH+:HCE_TAPS*TERM_WIDTH]),
-          .sum  (sum_i_s6)
+          .terms(term_i_s3[k*HCE_TAPS*TERM_WIDTH+:HCE_TAPS*TERM_WIDTH]),
+          .sum  (sum_i_s7)
       );
 
       hce_comb_tree u_tree_q (
           .clk  (clk),
-          .terms(term_q_s2[k*HCE_TAPS*TERM_WIDTH+:HCE_TAPS*TERM_WIDTH]),
-          .sum  (sum_q_s6)
+          .terms(term_q_s3[k*HCE_TAPS*TERM_WIDTH+:HCE_TAPS*TERM_WIDTH]),
+          .sum  (sum_q_s7)
       );
 
       hce_comb_scale u_scale_i (
           .clk        (clk),
-          .sum        (sum_i_s6),
-          .att        (att_s5),
-          .noise_round(noise_round_i_s6[k*NOISE_ROUND_WIDTH+:NOISE_ROUND_WIDTH]),
-          .value      (value_i_s9[k*VALUE_WIDTH+:VALUE_WIDTH])
+          .sum        (sum_i_s7),
+          .att        (att_s6),
+          .noise_round(noise_round_i_s7[k*NOISE_ROUND_WIDTH+:NOISE_ROUND_WIDTH]),
+          .value      (value_i_s10[k*VALUE_WIDTH+:VALUE_WIDTH])
       );
 
       hce_comb_scale u_scale_q (
           .clk        (clk),
-          .sum        (sum_q_s6),
-          .att        (att_s5),
-          .noise_round(noise_round_q_s6[k*NOISE_ROUND_WIDTH+:NOISE_ROUND_WIDTH]),
-          .value      (value_q_s9[k*VALUE_WIDTH+:VALUE_WIDTH])
+          .sum        (sum_q_s7),
+          .att        (att_s6),
+          .noise_round(noise_round_q_s7[k*NOISE_ROUND_WIDTH+:NOISE_ROUND_WIDTH]),
+          .value      (value_q_s10[k*VALUE_WIDTH+:VALUE_WIDTH])
       );
     end
   endgenerate
@@ -191,7 +191,7 @@ module hce_combiner (
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 10: saturation and format
+  // Stage 11: saturation and format
   // ---------------------------------------------------------------------------
   wire [HCE_DAC_BUS_WIDTH-1:0] code_i;
   wire [HCE_DAC_BUS_WIDTH-1:0] code_q;
@@ -200,8 +200,8 @@ module hce_combiner (
 
   generate
     for (k = 0; k < HCE_LANES; k = k + 1) begin : g_out
-      wire [VALUE_WIDTH-1:0] lane_i = value_i_s9[k*VALUE_WIDTH+:VALUE_WIDTH];
-      wire [VALUE_WIDTH-1:0] lane_q = value_q_s9[k*VALUE_WIDTH+:VALUE_WIDTH];
+      wire [VALUE_WIDTH-1:0] lane_i = value_i_s10[k*VALUE_WIDTH+:VALUE_WIDTH];
+      wire [VALUE_WIDTH-1:0] lane_q = value_q_s10[k*VALUE_WIDTH+:VALUE_WIDTH];
       wire [VALUE_WIDTH-HCE_DAC_WIDTH:0] top_i = lane_i[VALUE_WIDTH-1:HCE_DAC_WIDTH-1];
       wire [VALUE_WIDTH-HCE_DAC_WIDTH:0] top_q = lane_q[VALUE_WIDTH-1:HCE_DAC_WIDTH-1];
       wire [HCE_DAC_WIDTH-1:0] rail_i = lane_i[VALUE_WIDTH-1] ? DAC_MIN : DAC_MAX;
@@ -217,35 +217,35 @@ module hce_combiner (
 
       // Offset binary adds 2^15, which only flips the sign bit
       assign code_i[k*HCE_DAC_WIDTH+:HCE_DAC_WIDTH] = {
-        z_i[HCE_DAC_WIDTH-1] ^ format_s9, z_i[HCE_DAC_WIDTH-2:0]
+        z_i[HCE_DAC_WIDTH-1] ^ format_s10, z_i[HCE_DAC_WIDTH-2:0]
       };
       assign code_q[k*HCE_DAC_WIDTH+:HCE_DAC_WIDTH] = {
-        z_q[HCE_DAC_WIDTH-1] ^ format_s9, z_q[HCE_DAC_WIDTH-2:0]
+        z_q[HCE_DAC_WIDTH-1] ^ format_s10, z_q[HCE_DAC_WIDTH-2:0]
       };
     end
   endgenerate
 
-  reg [HCE_LANES-1:0] clip_i_s10;
-  reg [HCE_LANES-1:0] clip_q_s10;
+  reg [HCE_LANES-1:0] clip_i_s11;
+  reg [HCE_LANES-1:0] clip_q_s11;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dac_i       <= {HCE_DAC_BUS_WIDTH{1'b0}};
       dac_q       <= {HCE_DAC_BUS_WIDTH{1'b0}};
-      clip_i_s10  <= {HCE_LANES{1'b0}};
-      clip_q_s10  <= {HCE_LANES{1'b0}};
+      clip_i_s11  <= {HCE_LANES{1'b0}};
+      clip_q_s11  <= {HCE_LANES{1'b0}};
       comb_sat_ev <= 1'b0;
     end else if (live) begin
       dac_i       <= code_i;
       dac_q       <= code_q;
-      clip_i_s10  <= clip_i;
-      clip_q_s10  <= clip_q;
+      clip_i_s11  <= clip_i;
+      clip_q_s11  <= clip_q;
       comb_sat_ev <= |{clip_i, clip_q};
     end else begin
       dac_i       <= {HCE_DAC_BUS_WIDTH{1'b0}};
       dac_q       <= {HCE_DAC_BUS_WIDTH{1'b0}};
-      clip_i_s10  <= {HCE_LANES{1'b0}};
-      clip_q_s10  <= {HCE_LANES{1'b0}};
+      clip_i_s11  <= {HCE_LANES{1'b0}};
+      clip_q_s11  <= {HCE_LANES{1'b0}};
       comb_sat_ev <= 1'b0;
     end
   end
@@ -253,20 +253,35 @@ module hce_combiner (
   // ---------------------------------------------------------------------------
   // Saturation counters
   // ---------------------------------------------------------------------------
+  // The counts leave the unit from registers of their own, because the
+  // counter registers also feed their own increment.
+  wire [HCE_SAT_COUNT_WIDTH-1:0] sat_count_i;
+  wire [HCE_SAT_COUNT_WIDTH-1:0] sat_count_q;
+
   hce_comb_sat_count u_sat_count_i (
       .clk  (clk),
       .rst_n(rst_n),
       .clear(regs_sat_clear),
-      .flags(clip_i_s10),
-      .count(comb_sat_i)
+      .flags(clip_i_s11),
+      .count(sat_count_i)
   );
 
   hce_comb_sat_count u_sat_count_q (
       .clk  (clk),
       .rst_n(rst_n),
       .clear(regs_sat_clear),
-      .flags(clip_q_s10),
-      .count(comb_sat_q)
+      .flags(clip_q_s11),
+      .count(sat_count_q)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comb_sat_i <= {HCE_SAT_COUNT_WIDTH{1'b0}};
+      comb_sat_q <= {HCE_SAT_COUNT_WIDTH{1'b0}};
+    end else begin
+      comb_sat_i <= sat_count_i;
+      comb_sat_q <= sat_count_q;
+    end
+  end
 
 endmodule

@@ -267,17 +267,6 @@ module hce_duplex_top (
       .mem_block_prev(mem_a_block_prev)
   );
 
-  hce_farrow_bank u_farrow_bank_0 (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .mem_block     (mem_a_block),
-      .mem_block_prev(mem_a_block_prev),
-      .tc_sel        (tc_sel),
-      .tc_offset     (tc_offset),
-      .tc_mu         (tc_mu),
-      .fb_y          (fb_0_y)
-  );
-
   wire [NOISE_BUS_WIDTH-1:0] noise_0_i;
   wire [NOISE_BUS_WIDTH-1:0] noise_0_q;
 
@@ -327,17 +316,6 @@ module hce_duplex_top (
       .mem_block_prev(mem_b_block_prev)
   );
 
-  hce_farrow_bank u_farrow_bank_1 (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .mem_block     (mem_b_block),
-      .mem_block_prev(mem_b_block_prev),
-      .tc_sel        (tc_sel),
-      .tc_offset     (tc_offset),
-      .tc_mu         (tc_mu),
-      .fb_y          (fb_1_y)
-  );
-
   wire [NOISE_BUS_WIDTH-1:0] noise_1_i;
   wire [NOISE_BUS_WIDTH-1:0] noise_1_q;
 
@@ -368,6 +346,24 @@ module hce_duplex_top (
       .comb_sat_ev   (comb_sat_ev[1]),
       .comb_sat_i    (comb_sat_i[1*HCE_SAT_COUNT_WIDTH+:HCE_SAT_COUNT_WIDTH]),
       .comb_sat_q    (comb_sat_q[1*HCE_SAT_COUNT_WIDTH+:HCE_SAT_COUNT_WIDTH])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Farrow bank of both directions
+  // ---------------------------------------------------------------------------
+  // Both directions use one delay and fraction per tap and lane, so one bank
+  // serves both and keeps one fraction chain a lane.
+  hce_farrow_bank #(
+      .INPUTS(2)
+  ) u_farrow_bank (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .mem_block     ({mem_b_block, mem_a_block}),
+      .mem_block_prev({mem_b_block_prev, mem_a_block_prev}),
+      .tc_sel        (tc_sel),
+      .tc_offset     (tc_offset),
+      .tc_mu         (tc_mu),
+      .fb_y          ({fb_1_y, fb_0_y})
   );
 
 endmodule

@@ -1,8 +1,10 @@
 // ============================================================================
-// hce_farrow_bank.v  Farrow interpolators of one output
+// hce_farrow_bank.v  Farrow interpolators of one or two inputs
 // ============================================================================
 
-module hce_farrow_bank (
+module hce_farrow_bank #(
+    parameter INPUTS = 1
+) (
     clk,
     rst_n,
     mem_block,
@@ -30,31 +32,51 @@ module hce_farrow_bank (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire rst_n;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire [HCE_TAPS*HCE_BLOCK_WIDTH-1:0] mem_block;
-  input wire [HCE_TAPS*HCE_BLOCK_WIDTH-1:0] mem_block_prev;
+  input wire [INPUTS*HCE_TAPS*HCE_BLOCK_WIDTH-1:0] mem_block;
+  input wire [INPUTS*HCE_TAPS*HCE_BLOCK_WIDTH-1:0] mem_block_prev;
   input wire [LANES-1:0] tc_sel;
   input wire [LANES*HCE_OFFSET_SEL_WIDTH-1:0] tc_offset;
   input wire [LANES*HCE_MU_WIDTH-1:0] tc_mu;
-  output wire [LANES*ELEMENT-1:0] fb_y;
+  output wire [INPUTS*LANES*ELEMENT-1:0] fb_y;
 
   // ==========================================================================
-  // Lanes, tap-major
+  // Lanes, tap-major, each serving every input
   // ==========================================================================
+  // Inputs that share the select, offset and fraction (the two directions of
+  // the Duplex build) share one lane and its fraction chain. Input i keeps
+  // the layout of a single-input bank at offset i in mem_block and fb_y.
   genvar tap;
   genvar lane;
+  genvar input_index;
   generate
     for (tap = 0; tap < HCE_TAPS; tap = tap + 1) begin : g_tap
       for (lane = 0; lane < HCE_LANES; lane = lane + 1) begin : g_lane
         localparam INDEX = tap * HCE_LANES + lane;
 
-        hce_farrow_lane u_lane (
+        wire [INPUTS*HCE_BLOCK_WIDTH-1:0] block;
+        wire [INPUTS*HCE_BLOCK_WIDTH-1:0] block_prev;
+        wire [        INPUTS*ELEMENT-1:0] y;
+
+        for (input_index = 0; input_index < INPUTS; input_index = input_index + 1) begin : g_input
+          localparam SOURCE = input_index * HCE_TAPS + tap;
+
+          assign block[input_index*HCE_BLOCK_WIDTH+:HCE_BLOCK_WIDTH] =
+              mem_block[SOURCE*HCE_BLOCK_WIDTH+:HCE_BLOCK_WIDTH];
+          assign block_prev[input_index*HCE_BLOCK_WIDTH+:HCE_BLOCK_WIDTH] =
+              mem_block_prev[SOURCE*HCE_BLOCK_WIDTH+:HCE_BLOCK_WIDTH];
+          assign fb_y[(input_index*LANES+INDEX)*ELEMENT+:ELEMENT] = y[input_index*ELEMENT+:ELEMENT];
+        end
+
+        hce_farrow_lane #(
+            .INPUTS(INPUTS)
+        ) u_lane (
             .clk       (clk),
-            .block     (mem_block[tap*HCE_BLOCK_WIDTH+:HCE_BLOCK_WIDTH]),
-            .block_prev(mem_block_prev[tap*HCE_BLOCK_WIDTH+:HCE_BLOCK_WIDTH]),
+            .block     (block),
+            .block_prev(block_prev),
             .sel       (tc_sel[INDEX]),
             .offset    (tc_offset[INDEX*HCE_OFFSET_SEL_WIDTH+:HCE_OFFSET_SEL_WIDTH]),
             .mu        (tc_mu[INDEX*HCE_MU_WIDTH+:HCE_MU_WIDTH]),
-            .y         (fb_y[INDEX*ELEMENT+:ELEMENT])
+            .y         (y)
         );
       end
     end

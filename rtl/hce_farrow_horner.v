@@ -18,13 +18,15 @@ module hce_farrow_horner (
   // Sizes
   // ==========================================================================
   // verilog_format: off
-  localparam B_WIDTH       = FARROW_B_WIDTH;
-  localparam H_WIDTH       = FARROW_H_WIDTH;
-  localparam U_WIDTH       = FARROW_FRAC_WIDTH;
-  localparam PRODUCT_WIDTH = FARROW_PRODUCT_WIDTH;
-  localparam ROUND_BIT     = U_WIDTH - 1;
-  localparam KEEP_WIDTH    = PRODUCT_WIDTH - ROUND_BIT;
-  localparam SCALED_WIDTH  = KEEP_WIDTH - 1;
+  localparam B_WIDTH     = FARROW_B_WIDTH;
+  localparam H_WIDTH     = FARROW_H_WIDTH;
+  localparam U_WIDTH     = FARROW_FRAC_WIDTH;
+  localparam LOW_WIDTH   = U_WIDTH / 2;
+  localparam HIGH_WIDTH  = U_WIDTH - LOW_WIDTH;
+  localparam PART_WIDTH  = H_WIDTH + HIGH_WIDTH;
+  localparam LOW_KEEP    = PART_WIDTH - LOW_WIDTH;
+  localparam SHIFT       = U_WIDTH - LOW_WIDTH;
+  localparam [PART_WIDTH-1:0] ROUND = {{(PART_WIDTH - 1) {1'b0}}, 1'b1} << (SHIFT - 1);
   // verilog_format: on
 
   // ==========================================================================
@@ -43,17 +45,22 @@ module hce_farrow_horner (
     end
   endfunction
 
-  function [H_WIDTH-1:0] widen_scaled;
-    input [SCALED_WIDTH-1:0] value;
+  function [PART_WIDTH-1:0] widen_low;
+    input [LOW_KEEP-1:0] value;
     begin
-      widen_scaled = {H_WIDTH{value[SCALED_WIDTH-1]}};
-      widen_scaled[SCALED_WIDTH-1:0] = value;
+      widen_low = {PART_WIDTH{value[LOW_KEEP-1]}};
+      widen_low[LOW_KEEP-1:0] = value;
     end
   endfunction
 
   // ==========================================================================
   // Steps of two clocks, h = rnd(h * u, 16) + b(m) for m = M - 1 down to 0
   // ==========================================================================
+  // The product h * u is taken as two narrow parts split at fraction bit 8,
+  // registered, and summed in the next clock beside b(m) and the rounding
+  // constant. With P = h * u[15:8] and L = h * u[7:0],
+  // rnd(h * u, 16) = floor((P + floor(L / 2^8) + 2^7) / 2^8), because the
+  // low 8 bits of L never carry into bit 16. Those bits are not registered.
   wire [(FARROW_ORDER+1)*H_WIDTH-1:0] h;
 
   assign h[H_WIDTH-1:0] = widen_b(b_s4[FARROW_ORDER*B_WIDTH+:B_WIDTH]);
@@ -63,22 +70,32 @@ module hce_farrow_horner (
     for (step = 0; step < FARROW_ORDER; step = step + 1) begin : g_step
       localparam TERM = FARROW_ORDER - 1 - step;
 
-      wire signed [      H_WIDTH-1:0] h_in = h[step*H_WIDTH+:H_WIDTH];
-      wire signed [      U_WIDTH-1:0] u = u_steps[step*U_WIDTH+:U_WIDTH];
-      wire signed [PRODUCT_WIDTH-1:0] product = h_in * u;
-      wire        [   KEEP_WIDTH-1:0] product_high;
-      wire        [    ROUND_BIT-1:0] product_unused;
-      wire        [      B_WIDTH-1:0] b_late;
-      reg         [   KEEP_WIDTH-1:0] product_q;
-      reg signed  [      H_WIDTH-1:0] h_q;
-      wire signed [      H_WIDTH-1:0] scaled = widen_scaled(product_q[KEEP_WIDTH-1:1]);
-      wire signed [      H_WIDTH-1:0] carry = {{(H_WIDTH - 1) {1'b0}}, product_q[0]};
-      wire signed [      H_WIDTH-1:0] b_wide = widen_b(b_late);
+      // Partial products
+      wire signed [   H_WIDTH-1:0] h_in = h[step*H_WIDTH+:H_WIDTH];
+      wire        [   U_WIDTH-1:0] u = u_steps[step*U_WIDTH+:U_WIDTH];
+      wire signed [HIGH_WIDTH-1:0] u_high = u[U_WIDTH-1:LOW_WIDTH];
+      wire signed [   LOW_WIDTH:0] u_low = {1'b0, u[LOW_WIDTH-1:0]};
+      wire signed [PART_WIDTH-1:0] part_high = h_in * u_high;
+      wire signed [PART_WIDTH-1:0] part_low = h_in * u_low;
+      wire        [ LOW_WIDTH-1:0] part_low_unused;
+      wire        [  LOW_KEEP-1:0] part_low_keep;
+      reg         [PART_WIDTH-1:0] part_high_q;
+      reg         [  LOW_KEEP-1:0] part_low_q;
 
-      // Product bit 15 is kept as the rounding carry of rnd(h * u, 16)
-      assign {product_high, product_unused} = product;
+      assign {part_low_keep, part_low_unused} = part_low;
 
-      always @(posedge clk) product_q <= product_high;
+      always @(posedge clk) begin
+        part_high_q <= part_high;
+        part_low_q  <= part_low_keep;
+      end
+
+      // Sum with the next subfilter output
+      wire [   B_WIDTH-1:0] b_late;
+      wire [PART_WIDTH-1:0] b_aligned = {widen_b(b_late), {SHIFT{1'b0}}} | ROUND;
+      wire [PART_WIDTH-1:0] total = part_high_q + widen_low(part_low_q) + b_aligned;
+      wire [     SHIFT-1:0] total_unused;
+      wire [   H_WIDTH-1:0] total_high;
+      reg  [   H_WIDTH-1:0] h_q;
 
       hce_farrow_delay #(
           .WIDTH(B_WIDTH),
@@ -89,7 +106,9 @@ module hce_farrow_horner (
           .data_out(b_late)
       );
 
-      always @(posedge clk) h_q <= scaled + carry + b_wide;
+      assign {total_high, total_unused} = total;
+
+      always @(posedge clk) h_q <= total_high;
 
       assign h[(step+1)*H_WIDTH+:H_WIDTH] = h_q;
     end

@@ -1,8 +1,10 @@
 // ============================================================================
-// hce_farrow_lane.v  One interpolated lane, I and Q
+// hce_farrow_lane.v  One interpolated lane of every input, I and Q
 // ============================================================================
 
-module hce_farrow_lane (
+module hce_farrow_lane #(
+    parameter INPUTS = 1
+) (
     clk,
     block,
     block_prev,
@@ -26,7 +28,6 @@ module hce_farrow_lane (
   localparam U_WIDTH  = FARROW_FRAC_WIDTH;
   localparam STAGE_B  = 4;
   localparam STAGE_Y  = STAGE_B + 2 * FARROW_ORDER;
-  localparam PAD      = HCE_LAT_FARROW - STAGE_Y;
   localparam ELEMENT  = 2 * HCE_INTERP_WIDTH;
   // verilog_format: on
 
@@ -34,35 +35,26 @@ module hce_farrow_lane (
   // Ports
   // ==========================================================================
   input wire clk;
-  input wire [HCE_BLOCK_WIDTH-1:0] block;
-  input wire [HCE_BLOCK_WIDTH-1:0] block_prev;
+  input wire [INPUTS*HCE_BLOCK_WIDTH-1:0] block;
+  input wire [INPUTS*HCE_BLOCK_WIDTH-1:0] block_prev;
   input wire sel;
   input wire [HCE_OFFSET_SEL_WIDTH-1:0] offset;
   input wire [U_WIDTH-1:0] mu;
-  output wire [ELEMENT-1:0] y;
+  output wire [INPUTS*ELEMENT-1:0] y;
 
   // ==========================================================================
-  // Window and pair sums, stages 1 and 2
+  // Budget check
   // ==========================================================================
-  wire [PAIR_BUS-1:0] sum_i_s2;
-  wire [PAIR_BUS-1:0] diff_i_s2;
-  wire [PAIR_BUS-1:0] sum_q_s2;
-  wire [PAIR_BUS-1:0] diff_q_s2;
-
-  hce_farrow_window u_window (
-      .clk       (clk),
-      .block     (block),
-      .block_prev(block_prev),
-      .sel       (sel),
-      .offset    (offset),
-      .sum_i_s2  (sum_i_s2),
-      .diff_i_s2 (diff_i_s2),
-      .sum_q_s2  (sum_q_s2),
-      .diff_q_s2 (diff_q_s2)
-  );
+  // The lane has no padding, so a budget that differs from its stages must
+  // fail elaboration rather than shift the samples against the coefficients.
+  generate
+    if (HCE_LAT_FARROW != STAGE_Y) begin : g_budget_mismatch
+      hce_farrow_lane_latency_mismatch u_latency_mismatch ();
+    end
+  endgenerate
 
   // ==========================================================================
-  // Centered fraction, one copy for I and Q
+  // Centered fraction, one chain for every input
   // ==========================================================================
   // u = mu - 32768 as a signed value is mu with its top bit inverted
   reg     [             U_WIDTH-1:0] u_q     [1:STAGE_Y-2];
@@ -82,55 +74,68 @@ module hce_farrow_lane (
   endgenerate
 
   // ==========================================================================
-  // Subfilters, stages 3 and 4
+  // Datapath of each input
   // ==========================================================================
-  wire [B_BUS-1:0] b_i_s4;
-  wire [B_BUS-1:0] b_q_s4;
+  genvar input_index;
+  generate
+    for (input_index = 0; input_index < INPUTS; input_index = input_index + 1) begin : g_input
 
-  hce_farrow_subfilter u_subfilter_i (
-      .clk    (clk),
-      .sum_s2 (sum_i_s2),
-      .diff_s2(diff_i_s2),
-      .b_s4   (b_i_s4)
-  );
+      // Window and pair sums, stages 1 and 2
+      wire [PAIR_BUS-1:0] sum_i_s2;
+      wire [PAIR_BUS-1:0] diff_i_s2;
+      wire [PAIR_BUS-1:0] sum_q_s2;
+      wire [PAIR_BUS-1:0] diff_q_s2;
 
-  hce_farrow_subfilter u_subfilter_q (
-      .clk    (clk),
-      .sum_s2 (sum_q_s2),
-      .diff_s2(diff_q_s2),
-      .b_s4   (b_q_s4)
-  );
+      hce_farrow_window u_window (
+          .clk       (clk),
+          .block     (block[input_index*HCE_BLOCK_WIDTH+:HCE_BLOCK_WIDTH]),
+          .block_prev(block_prev[input_index*HCE_BLOCK_WIDTH+:HCE_BLOCK_WIDTH]),
+          .sel       (sel),
+          .offset    (offset),
+          .sum_i_s2  (sum_i_s2),
+          .diff_i_s2 (diff_i_s2),
+          .sum_q_s2  (sum_q_s2),
+          .diff_q_s2 (diff_q_s2)
+      );
 
-  // ==========================================================================
-  // Horner, stages 5 to STAGE_Y
-  // ==========================================================================
-  wire [HCE_INTERP_WIDTH-1:0] y_i;
-  wire [HCE_INTERP_WIDTH-1:0] y_q;
+      // Subfilters, stages 3 and 4
+      wire [B_BUS-1:0] b_i_s4;
+      wire [B_BUS-1:0] b_q_s4;
 
-  hce_farrow_horner u_horner_i (
-      .clk    (clk),
-      .b_s4   (b_i_s4),
-      .u_steps(u_steps),
-      .y      (y_i)
-  );
+      hce_farrow_subfilter u_subfilter_i (
+          .clk    (clk),
+          .sum_s2 (sum_i_s2),
+          .diff_s2(diff_i_s2),
+          .b_s4   (b_i_s4)
+      );
 
-  hce_farrow_horner u_horner_q (
-      .clk    (clk),
-      .b_s4   (b_q_s4),
-      .u_steps(u_steps),
-      .y      (y_q)
-  );
+      hce_farrow_subfilter u_subfilter_q (
+          .clk    (clk),
+          .sum_s2 (sum_q_s2),
+          .diff_s2(diff_q_s2),
+          .b_s4   (b_q_s4)
+      );
 
-  // ==========================================================================
-  // Alignment to the pipeline budget
-  // ==========================================================================
-  hce_farrow_delay #(
-      .WIDTH(ELEMENT),
-      .DEPTH(PAD)
-  ) u_pad (
-      .clk     (clk),
-      .data_in ({y_q, y_i}),
-      .data_out(y)
-  );
+      // Horner, stages 5 to STAGE_Y
+      wire [HCE_INTERP_WIDTH-1:0] y_i;
+      wire [HCE_INTERP_WIDTH-1:0] y_q;
+
+      hce_farrow_horner u_horner_i (
+          .clk    (clk),
+          .b_s4   (b_i_s4),
+          .u_steps(u_steps),
+          .y      (y_i)
+      );
+
+      hce_farrow_horner u_horner_q (
+          .clk    (clk),
+          .b_s4   (b_q_s4),
+          .u_steps(u_steps),
+          .y      (y_q)
+      );
+
+      assign y[input_index*ELEMENT+:ELEMENT] = {y_q, y_i};
+    end
+  endgenerate
 
 endmodule

@@ -26,7 +26,7 @@ module hce_farrow_subfilter (
   localparam B_BUS       = (FARROW_ORDER + 1) * B_WIDTH;
   localparam SHIFT       = FARROW_SUB_SHIFT;
   localparam HIGH_WIDTH  = SUM_WIDTH - SHIFT;
-  localparam GROUP_PAIRS = (PAIRS + 1) / 2;
+  localparam GROUPS      = (PAIRS + 1) / 2;
   localparam [SUM_WIDTH-1:0] ROUND = {{(SUM_WIDTH-1){1'b0}}, 1'b1} << (SHIFT - 1);
   // verilog_format: on
 
@@ -49,17 +49,18 @@ module hce_farrow_subfilter (
   // ==========================================================================
   // One subfilter per order, even orders on pair sums, odd on differences
   // ==========================================================================
+  // Stage 3 registers the products summed by groups of two pairs, stage 4
+  // adds the groups and the rounding constant. A group whose coefficients
+  // are all zero is a constant, and synthesis removes its register.
   genvar order;
   genvar term;
+  genvar group;
   generate
     for (order = 0; order <= FARROW_ORDER; order = order + 1) begin : g_order
       wire [PAIR_BUS-1:0] pairs = (order % 2 == 0) ? sum_s2 : diff_s2;
       wire [PAIRS*SUM_WIDTH-1:0] product;
-      reg signed [SUM_WIDTH-1:0] outer;
-      reg signed [SUM_WIDTH-1:0] inner;
-      reg signed [SUM_WIDTH-1:0] outer_s3;
-      reg signed [SUM_WIDTH-1:0] inner_s3;
-      wire signed [SUM_WIDTH-1:0] total = outer_s3 + inner_s3;
+      wire [GROUPS*SUM_WIDTH-1:0] group_s3;
+      reg signed [SUM_WIDTH-1:0] total;
       wire [SHIFT-1:0] total_unused;
       wire [HIGH_WIDTH-1:0] total_high;
       integer index;
@@ -75,22 +76,31 @@ module hce_farrow_subfilter (
         assign product[term*SUM_WIDTH+:SUM_WIDTH] = scaled;
       end
 
-      // Stage 3: outer and inner pairs apart, rounding constant with the outer
-      always @* begin
-        outer = ROUND;
-        inner = {SUM_WIDTH{1'b0}};
-        for (index = 0; index < PAIRS; index = index + 1) begin
-          if (index < GROUP_PAIRS) outer = outer + $signed(product[index*SUM_WIDTH+:SUM_WIDTH]);
-          else inner = inner + $signed(product[index*SUM_WIDTH+:SUM_WIDTH]);
-        end
-      end
+      // Stage 3: pairs 2g and 2g + 1 in group g
+      for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+        localparam FIRST = 2 * group;
+        reg signed [SUM_WIDTH-1:0] partial_s3;
 
-      always @(posedge clk) begin
-        outer_s3 <= outer;
-        inner_s3 <= inner;
+        if (FIRST + 1 < PAIRS) begin : g_two
+          always @(posedge clk) begin
+            partial_s3 <= $signed(product[FIRST*SUM_WIDTH+:SUM_WIDTH]) +
+                $signed(product[(FIRST+1)*SUM_WIDTH+:SUM_WIDTH]);
+          end
+        end else begin : g_one
+          always @(posedge clk) partial_s3 <= product[FIRST*SUM_WIDTH+:SUM_WIDTH];
+        end
+
+        assign group_s3[group*SUM_WIDTH+:SUM_WIDTH] = partial_s3;
       end
 
       // Stage 4: total and rounding shift
+      always @* begin
+        total = ROUND;
+        for (index = 0; index < GROUPS; index = index + 1) begin
+          total = total + $signed(group_s3[index*SUM_WIDTH+:SUM_WIDTH]);
+        end
+      end
+
       assign {total_high, total_unused} = total;
 
       always @(posedge clk) b_s4[order*B_WIDTH+:B_WIDTH] <= fit(total_high);

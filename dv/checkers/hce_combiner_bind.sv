@@ -11,6 +11,8 @@ bind hce_combiner hce_combiner_checker u_checker (
     .comb_sat_ev   (comb_sat_ev),
     .comb_sat_i    (comb_sat_i),
     .comb_sat_q    (comb_sat_q),
-    .clip_i_s10    (clip_i_s10),
-    .clip_q_s10    (clip_q_s10)
+    .sat_count_i   (sat_count_i),
+    .sat_count_q   (sat_count_q),
+    .clip_i_s11    (clip_i_s11),
+    .clip_q_s11    (clip_q_s11)
 );

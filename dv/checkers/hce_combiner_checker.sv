@@ -11,8 +11,10 @@ module hce_combiner_checker (
     comb_sat_ev,
     comb_sat_i,
     comb_sat_q,
-    clip_i_s10,
-    clip_q_s10
+    sat_count_i,
+    sat_count_q,
+    clip_i_s11,
+    clip_q_s11
 );
 
   `include "hce_params.vh"
@@ -28,8 +30,10 @@ module hce_combiner_checker (
   input logic comb_sat_ev;
   input logic [HCE_SAT_COUNT_WIDTH-1:0] comb_sat_i;
   input logic [HCE_SAT_COUNT_WIDTH-1:0] comb_sat_q;
-  input logic [HCE_LANES-1:0] clip_i_s10;
-  input logic [HCE_LANES-1:0] clip_q_s10;
+  input logic [HCE_SAT_COUNT_WIDTH-1:0] sat_count_i;
+  input logic [HCE_SAT_COUNT_WIDTH-1:0] sat_count_q;
+  input logic [HCE_LANES-1:0] clip_i_s11;
+  input logic [HCE_LANES-1:0] clip_q_s11;
 
   // ---------------------------------------------------------------------------
   // Own clock count since reset
@@ -93,60 +97,70 @@ module hce_combiner_checker (
   // Saturation event and flags
   // ---------------------------------------------------------------------------
   a_sat_ev_matches_flags :
-  assert property (@(posedge clk) disable iff (!rst_n) comb_sat_ev == |{clip_i_s10, clip_q_s10});
+  assert property (@(posedge clk) disable iff (!rst_n) comb_sat_ev == |{clip_i_s11, clip_q_s11});
 
   a_sat_i_at_rail :
-  assert property (@(posedge clk) disable iff (!rst_n) at_rail(dac_i, clip_i_s10));
+  assert property (@(posedge clk) disable iff (!rst_n) at_rail(dac_i, clip_i_s11));
 
   a_sat_q_at_rail :
-  assert property (@(posedge clk) disable iff (!rst_n) at_rail(dac_q, clip_q_s10));
+  assert property (@(posedge clk) disable iff (!rst_n) at_rail(dac_q, clip_q_s11));
 
   // ---------------------------------------------------------------------------
-  // Counters
+  // Counters and their output registers
   // ---------------------------------------------------------------------------
+  a_sat_i_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) (since_reset > 0) |-> comb_sat_i == $past(
+      sat_count_i
+  ));
+
+  a_sat_q_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) (since_reset > 0) |-> comb_sat_q == $past(
+      sat_count_q
+  ));
+
   a_sat_i_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) (since_reset > 0) && $past(
       regs_sat_clear
-  ) |-> comb_sat_i == '0);
+  ) |-> sat_count_i == '0);
 
   a_sat_q_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) (since_reset > 0) && $past(
       regs_sat_clear
-  ) |-> comb_sat_q == '0);
+  ) |-> sat_count_q == '0);
 
   a_sat_i_step :
   assert property (@(posedge clk) disable iff (!rst_n) (since_reset > 0) && !$past(
       regs_sat_clear
-  ) |-> comb_sat_i == count_after(
-      $past(comb_sat_i), $past(clip_i_s10)
+  ) |-> sat_count_i == count_after(
+      $past(sat_count_i), $past(clip_i_s11)
   ));
 
   a_sat_q_step :
   assert property (@(posedge clk) disable iff (!rst_n) (since_reset > 0) && !$past(
       regs_sat_clear
-  ) |-> comb_sat_q == count_after(
-      $past(comb_sat_q), $past(clip_q_s10)
+  ) |-> sat_count_q == count_after(
+      $past(sat_count_q), $past(clip_q_s11)
   ));
 
   a_sat_i_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n) (since_reset > 0) && !$past(
       regs_sat_clear
-  ) |-> comb_sat_i >= $past(
-      comb_sat_i
+  ) |-> sat_count_i >= $past(
+      sat_count_i
   ));
 
   a_sat_q_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n) (since_reset > 0) && !$past(
       regs_sat_clear
-  ) |-> comb_sat_q >= $past(
-      comb_sat_q
+  ) |-> sat_count_q >= $past(
+      sat_count_q
   ));
 
   c_sat_i_pinned :
   cover property (@(posedge clk) disable iff (!rst_n) $past(
-      comb_sat_i
+      sat_count_i
   ) == CountMax && $past(
-      clip_i_s10
+      clip_i_s11
   ) != '0 && !$past(
       regs_sat_clear
   ));

@@ -2,7 +2,9 @@
 // hce_farrow_bank_bind.sv  Binds the Farrow bank checker
 // ============================================================================
 
-bind hce_farrow_bank hce_farrow_bank_checker u_farrow_bank_checker (
+bind hce_farrow_bank hce_farrow_bank_checker #(
+    .INPUTS(INPUTS)
+) u_farrow_bank_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .mem_block     (mem_block),

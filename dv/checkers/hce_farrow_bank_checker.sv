@@ -2,7 +2,9 @@
 // hce_farrow_bank_checker.sv  Assertions on the Farrow bank contract
 // ============================================================================
 
-module hce_farrow_bank_checker (
+module hce_farrow_bank_checker #(
+    parameter int INPUTS = 1
+) (
     clk,
     rst_n,
     mem_block,
@@ -32,12 +34,12 @@ module hce_farrow_bank_checker (
   // ==========================================================================
   input logic clk;
   input logic rst_n;
-  input logic [HCE_TAPS*HCE_BLOCK_WIDTH-1:0] mem_block;
-  input logic [HCE_TAPS*HCE_BLOCK_WIDTH-1:0] mem_block_prev;
+  input logic [INPUTS*HCE_TAPS*HCE_BLOCK_WIDTH-1:0] mem_block;
+  input logic [INPUTS*HCE_TAPS*HCE_BLOCK_WIDTH-1:0] mem_block_prev;
   input logic [LANES-1:0] tc_sel;
   input logic [LANES*HCE_OFFSET_SEL_WIDTH-1:0] tc_offset;
   input logic [LANES*HCE_MU_WIDTH-1:0] tc_mu;
-  input logic [LANES*ELEMENT-1:0] fb_y;
+  input logic [INPUTS*LANES*ELEMENT-1:0] fb_y;
 
   default clocking @(posedge clk);
   endclocking
@@ -67,8 +69,8 @@ module hce_farrow_bank_checker (
     assert (FARROW_TAPS % 2 == 0 && FARROW_TAPS + 3 <= HCE_BLOCK_SAMPLES)
     else $error("Farrow length %0d does not fit the window select", FARROW_TAPS);
 
-    assert (HCE_LAT_FARROW >= 4 + 2 * FARROW_ORDER)
-    else $error("order %0d does not fit the Farrow latency", FARROW_ORDER);
+    assert (HCE_LAT_FARROW == 4 + 2 * FARROW_ORDER)
+    else $error("order %0d does not match the Farrow latency", FARROW_ORDER);
 
     assert (FARROW_SAMPLE_WIDTH == HCE_ADC_WIDTH && FARROW_FRAC_WIDTH == HCE_MU_WIDTH &&
             FARROW_OUT_WIDTH == HCE_INTERP_WIDTH)
@@ -122,62 +124,85 @@ module hce_farrow_bank_checker (
   wire filled = (clocks >= INPUT_FILL);
 
   // ==========================================================================
-  // Per lane
+  // Per input and lane
   // ==========================================================================
+  genvar input_index;
   genvar lane_index;
   generate
-    for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin : g_lane
-      localparam int TAP = lane_index / HCE_LANES;
-      localparam int LANE = lane_index % HCE_LANES;
+    for (input_index = 0; input_index < INPUTS; input_index = input_index + 1) begin : g_input
+      for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin : g_lane
+        localparam int TAP = lane_index / HCE_LANES;
+        localparam int LANE = lane_index % HCE_LANES;
+        localparam int BLOCK_INDEX = input_index * HCE_TAPS + TAP;
+        localparam int Y_INDEX = input_index * LANES + lane_index;
 
-      wire [HCE_OFFSET_SEL_WIDTH-1:0] offset;
-      wire [HCE_MU_WIDTH-1:0] mu;
-      wire [HCE_BLOCK_WIDTH-1:0] block;
-      wire [HCE_BLOCK_WIDTH-1:0] block_prev;
-      wire [ELEMENT-1:0] y;
-      logic offset_known;
-      logic controls_known;
-      logic window_known;
-      logic y_known;
+        wire [HCE_OFFSET_SEL_WIDTH-1:0] offset;
+        wire [HCE_MU_WIDTH-1:0] mu;
+        wire [HCE_BLOCK_WIDTH-1:0] block;
+        wire [HCE_BLOCK_WIDTH-1:0] block_prev;
+        wire [ELEMENT-1:0] y;
+        logic offset_known;
+        logic controls_known;
+        logic window_known;
+        logic y_known;
 
-      assign offset     = tc_offset[lane_index*HCE_OFFSET_SEL_WIDTH+:HCE_OFFSET_SEL_WIDTH];
-      assign mu         = tc_mu[lane_index*HCE_MU_WIDTH+:HCE_MU_WIDTH];
-      assign block      = mem_block[TAP*HCE_BLOCK_WIDTH+:HCE_BLOCK_WIDTH];
-      assign block_prev = mem_block_prev[TAP*HCE_BLOCK_WIDTH+:HCE_BLOCK_WIDTH];
-      assign y          = fb_y[lane_index*ELEMENT+:ELEMENT];
+        assign offset     = tc_offset[lane_index*HCE_OFFSET_SEL_WIDTH+:HCE_OFFSET_SEL_WIDTH];
+        assign mu         = tc_mu[lane_index*HCE_MU_WIDTH+:HCE_MU_WIDTH];
+        assign block      = mem_block[BLOCK_INDEX*HCE_BLOCK_WIDTH+:HCE_BLOCK_WIDTH];
+        assign block_prev = mem_block_prev[BLOCK_INDEX*HCE_BLOCK_WIDTH+:HCE_BLOCK_WIDTH];
+        assign y          = fb_y[Y_INDEX*ELEMENT+:ELEMENT];
 
-      // Only the window samples of the selected block have to be known
-      always_comb begin
-        logic [HCE_BLOCK_WIDTH-1:0] chosen;
-        offset_known   = !$isunknown(offset);
-        controls_known = !$isunknown({tc_sel[lane_index], offset, mu});
-        window_known   = controls_known && (offset <= OFFSET_MAX);
-        y_known        = !$isunknown(y);
-        chosen         = tc_sel[lane_index] ? block_prev : block;
-        if (window_known) begin
-          for (int position = 0; position < FARROW_TAPS; position++) begin
-            if ($isunknown(chosen[(offset+position)*HCE_SAMPLE_WIDTH+:HCE_SAMPLE_WIDTH])) begin
-              window_known = 1'b0;
+        // Only the window samples of the selected block have to be known
+        always_comb begin
+          logic [HCE_BLOCK_WIDTH-1:0] chosen;
+          offset_known   = !$isunknown(offset);
+          controls_known = !$isunknown({tc_sel[lane_index], offset, mu});
+          window_known   = controls_known && (offset <= OFFSET_MAX);
+          y_known        = !$isunknown(y);
+          chosen         = tc_sel[lane_index] ? block_prev : block;
+          if (window_known) begin
+            for (int position = 0; position < FARROW_TAPS; position++) begin
+              if ($isunknown(chosen[(offset+position)*HCE_SAMPLE_WIDTH+:HCE_SAMPLE_WIDTH])) begin
+                window_known = 1'b0;
+              end
             end
           end
         end
+
+        a_offset_range :
+        assert property (filled && offset_known |-> offset <= OFFSET_MAX)
+        else
+          $error(
+              "input %0d tap %0d lane %0d: window runs past the block end", input_index, TAP, LANE
+          );
+
+        a_controls_known :
+        assert property (filled |-> controls_known)
+        else
+          $error(
+              "input %0d tap %0d lane %0d: unknown select, offset or fraction",
+              input_index,
+              TAP,
+              LANE
+          );
+
+        a_window_known :
+        assert property (filled |-> window_known)
+        else
+          $error(
+              "input %0d tap %0d lane %0d: unknown sample in the selected window",
+              input_index,
+              TAP,
+              LANE
+          );
+
+        a_output_known :
+        assert property (window_known |-> ##HCE_LAT_FARROW y_known)
+        else
+          $error(
+              "input %0d tap %0d lane %0d: unknown output from known inputs", input_index, TAP, LANE
+          );
       end
-
-      a_offset_range :
-      assert property (filled && offset_known |-> offset <= OFFSET_MAX)
-      else $error("tap %0d lane %0d: window runs past the block end", TAP, LANE);
-
-      a_controls_known :
-      assert property (filled |-> controls_known)
-      else $error("tap %0d lane %0d: unknown select, offset or fraction", TAP, LANE);
-
-      a_window_known :
-      assert property (filled |-> window_known)
-      else $error("tap %0d lane %0d: unknown sample in the selected window", TAP, LANE);
-
-      a_output_known :
-      assert property (window_known |-> ##HCE_LAT_FARROW y_known)
-      else $error("tap %0d lane %0d: unknown output from known inputs", TAP, LANE);
     end
   endgenerate
 

@@ -14,7 +14,7 @@
 #define HCE_LANES             4
 #define HCE_OUTPUTS           2
 #define HCE_INPUTS            2
-#define HCE_LATENCY           41
+#define HCE_LATENCY           34
 #define HCE_LAT_SETTING       8
 #define HCE_COMMIT_LEAD       64
 #define HCE_S_MIN             128
@@ -222,9 +222,9 @@ struct hce_sequencer {
  * Noise source
  * ---------------------------------------------------------------------------- */
 #define HCE_NOISE_RESET_CLOCK (-3)
-#define HCE_NOISE_START_LAG   495
+#define HCE_NOISE_START_LAG   502
 #define HCE_NOISE_CANCEL      513
-#define HCE_NOISE_LEVEL_LEAD  27
+#define HCE_NOISE_LEVEL_LEAD  20
 #define HCE_NOISE_QUEUE       32
 
 struct hce_noise_gen {

@@ -325,7 +325,7 @@ static void test_constants(void)
     CHECK(parse_param(regmap, "HCE_REG_STAGE_BASE") == A_STAGE, "staging base");
     CHECK(parse_param(regmap, "HCE_REG_SCEN_BASE") == A_SCEN, "scenario base");
     CHECK(parse_param(regmap, "HCE_REG_COMMIT_CTRL") == A_COMMIT_CTRL, "COMMIT_CTRL");
-    CHECK(hce_model_latency() == 41, "latency call");
+    CHECK(hce_model_latency() == 34, "latency call");
 }
 
 /* ----------------------------------------------------------------------------
@@ -458,7 +458,7 @@ static void test_registers(void)
     rd(A_CONFIG, &data, &mask);
     CHECK(data == (0u | 12u << 8 | (uint32_t)HCE_FARROW_TAPS << 16 | (uint32_t)HCE_FARROW_ORDER << 24),
           "CONFIG %08x", data);
-    CHECK(rd_value(A_LATENCY) == 41, "LATENCY");
+    CHECK(rd_value(A_LATENCY) == 34, "LATENCY");
     CHECK(rd_value(A_LEAD) == 64, "COMMIT_LEAD");
     CHECK(rd_value(A_S_MIN) == 128, "S_MIN");
     CHECK(rd_value(A_ATTEN) == 0x8000 && rd_value(A_ATTEN + 0x40) == 0x8000, "ATTEN reset");
@@ -1571,9 +1571,9 @@ typedef unsigned __int128 u128;
 #define REF_A5        104480u
 #define REF_P         2147483647u
 #define REF_VALUES    (1 << 20)
-#define NOISE_START   492
-#define NOISE_LAG     495
-#define NOISE_LEAD    27
+#define NOISE_START   499
+#define NOISE_LAG     502
+#define NOISE_LEAD    20
 #define A_NOISE_LEVEL1 (A_NOISE_LEVEL + 0x40)
 #define A_NOISE_CTRL1  (A_NOISE_CTRL + 0x40)
 #define A_SEED1_0      (A_SEED0 + 0x40)
@@ -1850,13 +1850,13 @@ static void test_noise_start(void)
     CHECK(wr(A_NOISE_LEVEL, level) == OKAY, "level 300.0 on output 0");
     run_to(last + HCE_LATENCY + 2);
 
-    CHECK(noise_zero_off(0, 0, NOISE_START - 1) == 0, "nu = 0 before output clock 492");
+    CHECK(noise_zero_off(0, 0, NOISE_START - 1) == 0, "nu = 0 before output clock 499");
     CHECK(noise_codes_off(0, NOISE_START - 1, last, ref_z, NOISE_START, level) == 0,
-          "output 0 follows the reset seed from output clock 492");
+          "output 0 follows the reset seed from output clock 499");
     CHECK(noise_zero_off(1, 0, last) == 0, "level 0 gives nu = 0 on output 1");
     for (s = 4 * NOISE_START; s < 4 * NOISE_START + 64; s++)
         nonzero += cap_i[0][s] != 0;
-    CHECK(nonzero > 48, "noise present from output clock 492 (%d of 64)", nonzero);
+    CHECK(nonzero > 48, "noise present from output clock 499 (%d of 64)", nonzero);
     CHECK(dac_errors == 0, "every DAC call answered");
 
     /* Output 1 from its own reset seed, started late at a level */
@@ -1887,9 +1887,9 @@ static void test_noise_level_change(void)
     CHECK(noise_codes_off(0, NOISE_START, k - NOISE_LEAD - 1, ref_z, NOISE_START, first_level) == 0,
           "first level up to output clock k - 28");
     CHECK(noise_codes_off(0, k - NOISE_LEAD, last, ref_z, NOISE_START, second_level) == 0,
-          "second level from output clock k - 27");
+          "second level from output clock k - 20");
     CHECK(noise_codes_off(0, k - NOISE_LEAD, k - NOISE_LEAD, ref_z, NOISE_START, first_level) != 0,
-          "the level change is visible at output clock k - 27");
+          "the level change is visible at output clock k - 20");
 
     /* A refused level changes nothing */
     CHECK(wr(A_NOISE_LEVEL, 0x1FFF) == SLVERR && rd_bit(A_STATUS, HCE_ST_PROG_ERR) == 1, "level below 2.0");
@@ -1933,7 +1933,7 @@ static void test_noise_reseed(void)
     CHECK(noise_codes_off(1, NOISE_START, k1 + NOISE_LAG - 1, ref_z, NOISE_START, level) == 0,
           "old sequence up to output clock k + 494");
     CHECK(noise_codes_off(1, k1 + NOISE_LAG, last, fresh, k1 + NOISE_LAG, level) == 0,
-          "new sequence from output clock k + 495");
+          "new sequence from output clock k + 502");
     CHECK(noise_zero_off(0, 0, last) == 0, "output 0 untouched");
 
     /* A second reseed within 513 clocks cancels the first */

@@ -839,8 +839,8 @@ package hce_tests_array_pkg;
 
       read_config();
       read_data(HCE_REG_LATENCY, latency_value);
-      scoreboard.check(latency_value[7:0] == 41,
-                       $sformatf("LATENCY %0d is 41, as in the duplex build", latency_value[7:0]));
+      scoreboard.check(latency_value[7:0] == 34,
+                       $sformatf("LATENCY %0d is 34, as in the duplex build", latency_value[7:0]));
       first_measure = -1;
       for (int config_index = 0; config_index < 7; config_index++) begin
         delay = (config_index == 0) ? 0 : (config_index == 5) ? 1000 : $urandom_range(64);

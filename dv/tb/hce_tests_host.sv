@@ -410,7 +410,7 @@ package hce_tests_host_pkg;
       expect_read(HCE_REG_ID, HCE_ID_VALUE, '1, HCE_OKAY, "ID");
       expect_read(HCE_REG_CONFIG, 32'h0000_0C00 | 32'(env.build), 32'h0000_FF0F, HCE_OKAY,
                   "CONFIG");
-      expect_read(HCE_REG_LATENCY, 41, '1, HCE_OKAY, "LATENCY");
+      expect_read(HCE_REG_LATENCY, 34, '1, HCE_OKAY, "LATENCY");
       expect_read(HCE_REG_COMMIT_LEAD, 64, '1, HCE_OKAY, "COMMIT_LEAD");
       expect_read(HCE_REG_S_MIN, 128, '1, HCE_OKAY, "S_MIN");
       expect_read(HCE_REG_STATUS, 0, '1, HCE_OKAY, "STATUS");
@@ -507,7 +507,7 @@ package hce_tests_host_pkg;
       expect_write(HCE_REG_ID, $urandom, 4'hF, HCE_SLVERR, "write to ID");
       expect_read(HCE_REG_ID, HCE_ID_VALUE, '1, HCE_OKAY, "ID after a write");
       expect_write(HCE_REG_LATENCY, 0, 4'hF, HCE_SLVERR, "write to LATENCY");
-      expect_read(HCE_REG_LATENCY, 41, '1, HCE_OKAY, "LATENCY after a write");
+      expect_read(HCE_REG_LATENCY, 34, '1, HCE_OKAY, "LATENCY after a write");
       expect_write(HCE_REG_CONFIG, 0, 4'hF, HCE_SLVERR, "write to CONFIG");
       expect_write(HCE_REG_COUNT_LO, 0, 4'hF, HCE_SLVERR, "write to COUNT_LO");
       expect_write(hce_out_addr(1, HCE_OUT_SAT_I), 5, 4'hF, HCE_SLVERR, "write to SAT_I");

@@ -11,10 +11,10 @@ package hce_tests_noise_pkg;
   `include "hce_params.vh"
   `include "hce_regmap.vh"
 
-  localparam longint NOISE_START  = 492;
-  localparam longint NOISE_LAG    = 495;
+  localparam longint NOISE_START  = 499;
+  localparam longint NOISE_LAG    = 502;
   localparam longint NOISE_CANCEL = 513;
-  localparam longint NOISE_LEAD   = 27;
+  localparam longint NOISE_LEAD   = 20;
   localparam longint NOISE_CLOCKS = 131072;
 
   // Levels as NOISE_LEVEL words, mantissa * 2^(exponent - 12) LSB rms
@@ -195,7 +195,7 @@ package hce_tests_noise_pkg;
       return 150000 + 4 * NOISE_CANCEL;
     endfunction
 
-    // Output clock 492, both outputs at level 300.0, from an independent
+    // Output clock 499, both outputs at level 300.0, from an independent
     // evaluation of the sequence from the reset seeds
     function void check_first_word();
       int expected_i[2][4];
@@ -205,11 +205,11 @@ package hce_tests_noise_pkg;
       expected_i[1] = '{-124, -513, 91, 300};
       expected_q[1] = '{91, 21, -616, -532};
       for (int port = 0; port < 2; port++) begin
-        scoreboard.check(meter.kept_valid[port], $sformatf("output %0d word 492 captured", port));
+        scoreboard.check(meter.kept_valid[port], $sformatf("output %0d word 499 captured", port));
         for (int lane = 0; lane < 4; lane++)
           scoreboard.check(meter.kept[port].i[lane] == expected_i[port][lane]
                            && meter.kept[port].q[lane] == expected_q[port][lane],
-                           $sformatf("output %0d clock 492 lane %0d is (%0d, %0d), expected (%0d, %0d)",
+                           $sformatf("output %0d clock 499 lane %0d is (%0d, %0d), expected (%0d, %0d)",
                                      port, lane, meter.kept[port].i[lane], meter.kept[port].q[lane],
                                      expected_i[port][lane], expected_q[port][lane]));
       end
@@ -235,10 +235,10 @@ package hce_tests_noise_pkg;
       scoreboard.check(accepted - NOISE_LEAD <= NOISE_START,
                        "levels set before the first noise output clock");
 
-      // Silent until output clock 492, then the reset sequence
+      // Silent until output clock 499, then the reset sequence
       until_output_clock(NOISE_START);
       scoreboard.check(meter.early_nonzero[0] == 0 && meter.early_nonzero[1] == 0,
-                       $sformatf("no noise before output clock 492 (%0d, %0d nonzero lanes)",
+                       $sformatf("no noise before output clock 499 (%0d, %0d nonzero lanes)",
                                  meter.early_nonzero[0], meter.early_nonzero[1]));
       check_first_word();
 
@@ -297,7 +297,7 @@ package hce_tests_noise_pkg;
       meter.window(NOISE_START, first + NOISE_LAG - 1);
       until_output_clock(first + NOISE_LAG - 1);
       scoreboard.check(meter.nonzero[0] == 0 && meter.nonzero[1] > 0,
-                       $sformatf("reseed at clock %0d: output 0 silent until %0d (%0d nonzero), output 1 from 492",
+                       $sformatf("reseed at clock %0d: output 0 silent until %0d (%0d nonzero), output 1 from 499",
                                  first, first + NOISE_LAG, meter.nonzero[0]));
       until_output_clock(first + NOISE_LAG + 200);
 

@@ -843,7 +843,7 @@ package hce_tests_path_pkg;
       read_config();
       read_data(HCE_REG_LATENCY, latency_value);
       scoreboard.check(latency_value[7:0] <= 64, $sformatf("LATENCY %0d is at most 64", latency_value[7:0]));
-      scoreboard.check(latency_value[7:0] == 41, $sformatf("LATENCY %0d is 41 in this release",
+      scoreboard.check(latency_value[7:0] == 34, $sformatf("LATENCY %0d is 34 in this release",
                                                       latency_value[7:0]));
       first_measure = -1;
       for (int config_index = 0; config_index < 6; config_index++) begin

@@ -73,8 +73,8 @@ localparam HCE_OFFSET_SEL_WIDTH = 6;    // window start inside a block
 localparam HCE_LAT_APPLY        = 2;
 localparam HCE_LAT_ROW          = 6;
 localparam HCE_LAT_MEM          = 5;
-localparam HCE_LAT_FARROW       = 20;
-localparam HCE_LAT_COMB         = 10;
+localparam HCE_LAT_FARROW       = 12;
+localparam HCE_LAT_COMB         = 11;
 localparam HCE_LATENCY          = HCE_LAT_ROW + HCE_LAT_MEM + HCE_LAT_FARROW + HCE_LAT_COMB;
 localparam HCE_LAT_SETTING      = 8;    // ATTEN, OUT_CTRL write to DAC word
 

@@ -13,7 +13,7 @@ module tb_combiner;
 
   // Where each input of output clock m is registered, relative to E(m)
   localparam int YEdge = HCE_LATENCY - HCE_LAT_COMB;
-  localparam int NoiseEdge = YEdge + 4;
+  localparam int NoiseEdge = HCE_LATENCY - 6;
   localparam int SettingVisible = 2;
   localparam int ClearVisible = 2;
 
@@ -114,6 +114,8 @@ module tb_combiner;
   logic                                   last_word_format;
   logic           [                 31:0] model_count_i;
   logic           [                 31:0] model_count_q;
+  logic           [                 31:0] model_port_i;
+  logic           [                 31:0] model_port_q;
 
   int                                     words_checked = 0;
   int                                     att_switches = 0;
@@ -302,6 +304,8 @@ module tb_combiner;
     last_word_format = 1'b0;
     model_count_i = '0;
     model_count_q = '0;
+    model_port_i = '0;
+    model_port_q = '0;
     edge_index = -1;
   endtask
 
@@ -325,7 +329,10 @@ module tb_combiner;
       edge_index++;
       j = edge_index;
 
-      // Counters load at E(j) from the word launched at E(j - 1)
+      // Counters load at E(j) from the word launched at E(j - 1), and the
+      // ports show them one clock later
+      model_port_i = model_count_i;
+      model_port_q = model_count_q;
       last_i = exp_sat_i.exists(j - 1) ? exp_sat_i[j-1] : '0;
       last_q = exp_sat_q.exists(j - 1) ? exp_sat_q[j-1] : '0;
       if (regs_sat_clear) begin
@@ -431,9 +438,9 @@ module tb_combiner;
       if (comb_sat_ev !== want_ev) begin
         $fatal(1, "E(%0d): comb_sat_ev %b, expected %b", x, comb_sat_ev, want_ev);
       end
-      if (comb_sat_i !== model_count_i || comb_sat_q !== model_count_q) begin
+      if (comb_sat_i !== model_port_i || comb_sat_q !== model_port_q) begin
         $fatal(1, "E(%0d): counters I %h Q %h, expected I %h Q %h", x, comb_sat_i, comb_sat_q,
-               model_count_i, model_count_q);
+               model_port_i, model_port_q);
       end
 
       // Preload both counters just below the top. The checker's step

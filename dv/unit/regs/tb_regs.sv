@@ -639,7 +639,7 @@ module tb_regs;
     bit [31:0] config_word = {FARROW_M, FARROW_W, 8'd12, 4'd0, BUILD};
     expect_read(A_ID, 32'h4843_4531);
     expect_read(A_CONFIG, config_word);
-    expect_read(A_LATENCY, 41);
+    expect_read(A_LATENCY, 34);
     expect_read(A_COMMIT_LEAD, 64);
     expect_read(A_S_MIN, 128);
     expect_read(A_STATUS, 0);

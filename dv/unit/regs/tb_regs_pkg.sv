@@ -483,7 +483,7 @@ package tb_regs_pkg;
       case (a)
         15'h0000: data = 32'h4843_4531;
         15'h0004: data = {farrow_m, farrow_w, 8'd12, 4'd0, build};
-        15'h0008: data = 41;
+        15'h0008: data = 34;
         15'h000C: data = 64;
         15'h0010: data = 128;
         15'h0020: status_value(data, mask);
