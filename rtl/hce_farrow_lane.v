@@ -26,6 +26,7 @@ module hce_farrow_lane #(
   localparam PAIR_BUS = (FARROW_TAPS / 2) * FARROW_PREADD_WIDTH;
   localparam B_BUS    = (FARROW_ORDER + 1) * FARROW_B_WIDTH;
   localparam U_WIDTH  = FARROW_FRAC_WIDTH;
+  localparam U_BUS    = FARROW_ORDER * U_WIDTH;
   localparam STAGE_B  = 4;
   localparam STAGE_Y  = STAGE_B + 2 * FARROW_ORDER;
   localparam ELEMENT  = 2 * HCE_INTERP_WIDTH;
@@ -56,10 +57,14 @@ module hce_farrow_lane #(
   // ==========================================================================
   // Centered fraction, one chain for every input
   // ==========================================================================
-  // u = mu - 32768 as a signed value is mu with its top bit inverted
-  reg     [             U_WIDTH-1:0] u_q     [1:STAGE_Y-2];
-  wire    [FARROW_ORDER*U_WIDTH-1:0] u_steps;
-  integer                            stage;
+  // u = mu - 32768 as a signed value is mu with its top bit inverted. The
+  // chain register at each Horner step drives the I and Q products of input
+  // 0, and every further input takes its own copy there. Without the copies
+  // the sign bit of u drives the Booth select of four products and misses
+  // the clock. Synthesis merges the copies of the bits that do not need one.
+  reg     [     U_WIDTH-1:0] u_q     [1:STAGE_Y-2];
+  wire    [INPUTS*U_BUS-1:0] u_steps;
+  integer                    stage;
 
   always @(posedge clk) begin
     u_q[1] <= {~mu[U_WIDTH-1], mu[U_WIDTH-2:0]};
@@ -67,16 +72,26 @@ module hce_farrow_lane #(
   end
 
   genvar step;
+  genvar input_index;
   generate
     for (step = 0; step < FARROW_ORDER; step = step + 1) begin : g_u
-      assign u_steps[step*U_WIDTH+:U_WIDTH] = u_q[STAGE_B+2*step];
+      localparam TAP = STAGE_B + 2 * step;
+
+      assign u_steps[step*U_WIDTH+:U_WIDTH] = u_q[TAP];
+
+      for (input_index = 1; input_index < INPUTS; input_index = input_index + 1) begin : g_copy
+        reg [U_WIDTH-1:0] u_copy_q;
+
+        always @(posedge clk) u_copy_q <= u_q[TAP-1];
+
+        assign u_steps[(input_index*FARROW_ORDER+step)*U_WIDTH+:U_WIDTH] = u_copy_q;
+      end
     end
   endgenerate
 
   // ==========================================================================
   // Datapath of each input
   // ==========================================================================
-  genvar input_index;
   generate
     for (input_index = 0; input_index < INPUTS; input_index = input_index + 1) begin : g_input
 
@@ -123,14 +138,14 @@ module hce_farrow_lane #(
       hce_farrow_horner u_horner_i (
           .clk    (clk),
           .b_s4   (b_i_s4),
-          .u_steps(u_steps),
+          .u_steps(u_steps[input_index*U_BUS+:U_BUS]),
           .y      (y_i)
       );
 
       hce_farrow_horner u_horner_q (
           .clk    (clk),
           .b_s4   (b_q_s4),
-          .u_steps(u_steps),
+          .u_steps(u_steps[input_index*U_BUS+:U_BUS]),
           .y      (y_q)
       );
 
