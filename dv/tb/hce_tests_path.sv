@@ -869,7 +869,9 @@ package hce_tests_path_pkg;
         env.adc[0].stimulus.set_impulse(impulse, 1800, 0);
         env.adc[1].stimulus.set_impulse(impulse + 1, -1800, 0);
         capture(1);
-        until_clock(impulse / 4 + delay / 4 + 2 * env.latency + 20);
+        // The wait covers the longest delay of the run, 1000 samples, so that
+        // this impulse cannot reach the capture of a later configuration.
+        until_clock(impulse / 4 + 1000 / 4 + 2 * env.latency + 20);
         capture(0);
         for (int port = 0; port < 2; port++) begin
           find_peak(port, offset_binary, clock, lane, peak);
