@@ -250,9 +250,12 @@ Stage   Work
 11, 12  Horner step m = 0, ``fb_y`` registered
 ======  ===========================================================
 
-Each product h * u is split at fraction bit 8 into two 18 x 8 products, so
-that no stage holds a whole 18 x 16 multiply. The low 8 bits of the lower
-part never reach the rounded result, so they are not registered. The lane
+Each product h * u is split at fraction bit 8 into two 18 x 8 products,
+P = h * u[15:8] and L = h * u[7:0], so that no stage holds a whole 18 x 16
+multiply. The first clock of a step registers P[25:8], L[25:16] and the
+2-bit carry of ``P[7:0] + L[15:8] + 2^7``, and the second adds them to b(m).
+The low 8 bits of L never reach the rounded result. In a bank of two inputs
+the second input takes its own copy of the fraction at each step. The lane
 has no padding: HCE_LAT_FARROW must equal its 12 stages, and elaboration
 fails otherwise.
 

@@ -26,7 +26,7 @@ module hce_farrow_subfilter (
   localparam B_BUS       = (FARROW_ORDER + 1) * B_WIDTH;
   localparam SHIFT       = FARROW_SUB_SHIFT;
   localparam HIGH_WIDTH  = SUM_WIDTH - SHIFT;
-  localparam GROUPS      = (PAIRS + 1) / 2;
+  localparam GROUPS      = 2;
   localparam [SUM_WIDTH-1:0] ROUND = {{(SUM_WIDTH-1){1'b0}}, 1'b1} << (SHIFT - 1);
   // verilog_format: on
 
@@ -49,9 +49,10 @@ module hce_farrow_subfilter (
   // ==========================================================================
   // One subfilter per order, even orders on pair sums, odd on differences
   // ==========================================================================
-  // Stage 3 registers the products summed by groups of two pairs, stage 4
-  // adds the groups and the rounding constant. A group whose coefficients
-  // are all zero is a constant, and synthesis removes its register.
+  // Stage 3 registers the products in two groups, taken alternately from the
+  // centre pair outwards, so that the two largest coefficients of every
+  // order fall into different groups. Stage 4 adds the groups and the
+  // rounding constant.
   genvar order;
   genvar term;
   genvar group;
@@ -76,19 +77,23 @@ module hce_farrow_subfilter (
         assign product[term*SUM_WIDTH+:SUM_WIDTH] = scaled;
       end
 
-      // Stage 3: pairs 2g and 2g + 1 in group g
+      // Stage 3: group g holds the pairs at an even (g = 0) or odd (g = 1)
+      // distance from the centre pair
       for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-        localparam FIRST = 2 * group;
+        reg signed [SUM_WIDTH-1:0] partial;
         reg signed [SUM_WIDTH-1:0] partial_s3;
+        integer pair;
 
-        if (FIRST + 1 < PAIRS) begin : g_two
-          always @(posedge clk) begin
-            partial_s3 <= $signed(product[FIRST*SUM_WIDTH+:SUM_WIDTH]) +
-                $signed(product[(FIRST+1)*SUM_WIDTH+:SUM_WIDTH]);
+        always @* begin
+          partial = {SUM_WIDTH{1'b0}};
+          for (pair = 0; pair < PAIRS; pair = pair + 1) begin
+            if ((PAIRS - 1 - pair) % GROUPS == group) begin
+              partial = partial + $signed(product[pair*SUM_WIDTH+:SUM_WIDTH]);
+            end
           end
-        end else begin : g_one
-          always @(posedge clk) partial_s3 <= product[FIRST*SUM_WIDTH+:SUM_WIDTH];
         end
+
+        always @(posedge clk) partial_s3 <= partial;
 
         assign group_s3[group*SUM_WIDTH+:SUM_WIDTH] = partial_s3;
       end
