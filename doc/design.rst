@@ -241,10 +241,10 @@ Stage   Work
 ======  ===========================================================
 1       block select, coarse window shift by ``offset[5:2]``
 2       fine shift by ``offset[1:0]``, pair sums and differences
-3       constant products, summed by groups of two pairs
+3       constant products, summed in two groups of alternate pairs
 4       group sum, rounding to b(m)
 5, 6    Horner step m = 3: partial products of h and u, then their
-        sum with b(3) and the rounding constant
+        sum with b(3)
 7, 8    Horner step m = 2
 9, 10   Horner step m = 1
 11, 12  Horner step m = 0, ``fb_y`` registered
