@@ -867,7 +867,10 @@ package hce_tests_array_pkg;
         impulse = 4 * (now() + 20) + $urandom_range(3);
         env.adc[0].stimulus.set_impulse(impulse, 1800, -700);
         capture(1);
-        until_clock(impulse / 4 + (delay + shift) / 4 + 2 * env.latency + 20);
+        // The wait covers the longest delay and offset of the run, 1008
+        // samples, so that this impulse cannot reach the capture of a later
+        // configuration.
+        until_clock(impulse / 4 + 1008 / 4 + 2 * env.latency + 20);
         capture(0);
         for (int port = 0; port < 2; port++) begin
           find_peak(port, offset_binary, clock, lane, peak);
