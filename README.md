@@ -48,7 +48,7 @@ The following features are built and tested:
 - Output attenuation, saturation with 32-bit counters, two's complement or
   offset binary DAC format.
 - AXI4-Lite registers, 64-bit sample count, trigger timestamp, sticky status
-  and interrupt, and a fixed latency of 41 clocks in the LATENCY register.
+  and interrupt, and a fixed latency of 34 clocks in the LATENCY register.
 
 ## Measured results
 
@@ -60,8 +60,8 @@ simulation figures come from the RTL in the simulator.
 | Worst tap error, tones and band-limited noise within 0.3 fs, every tap | -50 dB | -63.7 dB | `make accuracy` |
 | Worst error, tones at the band edge (+-0.3 fs) | -50 dB | -63.8 dB | `make accuracy` |
 | RMS delay error across fractions, worst stimulus | 1 ps | 0.47 ps | `make accuracy` |
-| Latency, zero-delay tap, both directions, 6 settings | 64 clocks, fixed | 41 clocks in every setting | `make latency` |
-| Latency, Array build, both outputs | same as Duplex | 41 clocks | `make test-array` (latency) |
+| Latency, zero-delay tap, both directions, 6 settings | 64 clocks, fixed | 34 clocks in every setting | `make latency` |
+| Latency, Array build, both outputs | same as Duplex | 34 clocks | `make test-array` (latency) |
 | Noise power error at 2.0, 100 and 6,144 LSB rms (unit output, DAC rounding included) | 0.1 dB | +0.092, +0.002, +0.002 dB | `make noise-stats` |
 | Chi-square of 2^20 noise samples against the normal law, out to 5 sigma | pass at 0.001 | pass (p 0.11, 0.078, 0.075) | `make noise-stats` |
 | Noise sequence against its software model | bit exact, 2^20 values | bit exact, 2,187,184 values | `make unit-noise` |
