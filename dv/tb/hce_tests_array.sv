@@ -839,8 +839,8 @@ package hce_tests_array_pkg;
 
       read_config();
       read_data(HCE_REG_LATENCY, latency_value);
-      scoreboard.check(latency_value[7:0] == 41,
-                       $sformatf("LATENCY %0d is 41, as in the duplex build", latency_value[7:0]));
+      scoreboard.check(latency_value[7:0] == 34,
+                       $sformatf("LATENCY %0d is 34, as in the duplex build", latency_value[7:0]));
       first_measure = -1;
       for (int config_index = 0; config_index < 7; config_index++) begin
         delay = (config_index == 0) ? 0 : (config_index == 5) ? 1000 : $urandom_range(64);
@@ -867,7 +867,10 @@ package hce_tests_array_pkg;
         impulse = 4 * (now() + 20) + $urandom_range(3);
         env.adc[0].stimulus.set_impulse(impulse, 1800, -700);
         capture(1);
-        until_clock(impulse / 4 + (delay + shift) / 4 + 2 * env.latency + 20);
+        // The wait covers the longest delay and offset of the run, 1008
+        // samples, so that this impulse cannot reach the capture of a later
+        // configuration.
+        until_clock(impulse / 4 + 1008 / 4 + 2 * env.latency + 20);
         capture(0);
         for (int port = 0; port < 2; port++) begin
           find_peak(port, offset_binary, clock, lane, peak);

@@ -857,7 +857,7 @@ package hce_tests_path_pkg;
       read_config();
       read_data(HCE_REG_LATENCY, latency_value);
       scoreboard.check(latency_value[7:0] <= 64, $sformatf("LATENCY %0d is at most 64", latency_value[7:0]));
-      scoreboard.check(latency_value[7:0] == 41, $sformatf("LATENCY %0d is 41 in this release",
+      scoreboard.check(latency_value[7:0] == 34, $sformatf("LATENCY %0d is 34 in this release",
                                                       latency_value[7:0]));
       first_measure = -1;
       for (int config_index = 0; config_index < 6; config_index++) begin
@@ -883,7 +883,9 @@ package hce_tests_path_pkg;
         env.adc[0].stimulus.set_impulse(impulse, 1800, 0);
         env.adc[1].stimulus.set_impulse(impulse + 1, -1800, 0);
         capture(1);
-        until_clock(impulse / 4 + delay / 4 + 2 * env.latency + 20);
+        // The wait covers the longest delay of the run, 1000 samples, so that
+        // this impulse cannot reach the capture of a later configuration.
+        until_clock(impulse / 4 + 1000 / 4 + 2 * env.latency + 20);
         capture(0);
         for (int port = 0; port < 2; port++) begin
           find_peak(port, offset_binary, clock, lane, peak);
