@@ -75,19 +75,15 @@ module hce_noise #(
   );
 
   // ==========================================================================
-  // Level and start mask
+  // Start mask
   // ==========================================================================
-  reg [LEVEL_WIDTH-1:0] level_q;
-  reg [ MASK_DEPTH-1:0] valid_q;
+  // Each scale lane registers its own copy of the level, to avoid one level
+  // register driving all sixteen multipliers.
+  reg [MASK_DEPTH-1:0] valid_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      level_q <= {LEVEL_WIDTH{1'b0}};
-      valid_q <= {MASK_DEPTH{1'b0}};
-    end else begin
-      level_q <= regs_noise_level;
-      valid_q <= {valid_q[MASK_DEPTH-2:0], seq_valid};
-    end
+    if (!rst_n) valid_q <= {MASK_DEPTH{1'b0}};
+    else valid_q <= {valid_q[MASK_DEPTH-2:0], seq_valid};
   end
 
   // ==========================================================================
@@ -154,7 +150,7 @@ module hce_noise #(
           .magnitude(magnitude),
           .sign     (sign),
           .valid    (valid_q[MASK_DEPTH-1]),
-          .level    (level_q),
+          .level    (regs_noise_level),
           .noise    (noise[lane*HCE_NOISE_WIDTH+:HCE_NOISE_WIDTH])
       );
     end

@@ -24,11 +24,14 @@ module hce_noise_gauss (
   localparam C1_WIDTH    = HCE_NOISE_C1_WIDTH;
   localparam C2_WIDTH    = HCE_NOISE_C2_WIDTH;
   localparam ENTRY_WIDTH = HCE_NOISE_ENTRY_WIDTH;
+  localparam PART        = TT_WIDTH / 2;
   localparam H_WIDTH     = C2_WIDTH + TT_WIDTH + 1;
   localparam H_KEEP      = H_WIDTH - HCE_NOISE_H_SHIFT;
   localparam Q_WIDTH     = C1_WIDTH + TT_WIDTH + 1;
-  localparam Q_KEEP      = Q_WIDTH - HCE_NOISE_Y_SHIFT;
-  localparam Y_WIDTH     = C0_WIDTH + 1;
+  localparam HT_WIDTH    = H_KEEP + TT_WIDTH + 1;
+  localparam FLOOR       = HCE_NOISE_Y_SHIFT;
+  localparam Y_WIDTH     = C0_WIDTH + 2;
+  localparam HALF        = 16;
   localparam G_WIDTH     = HCE_NOISE_G_WIDTH;
   // verilog_format: on
 
@@ -66,126 +69,160 @@ module hce_noise_gauss (
   // ==========================================================================
   // Stage 1: Z = X + Y 2^32
   // ==========================================================================
+  // The 32-bit add is a carry select on two 16-bit halves to fit one clock.
+  wire [31:0] x_high = lcg[63:32];
+  wire [HALF:0] z_low = {1'b0, x_high[HALF-1:0]} + {1'b0, mrg[HALF-1:0]};
+  wire [HALF-1:0] z_high_0 = x_high[31:HALF] + {1'b0, mrg[30:HALF]};
+  wire [HALF-1:0] z_high_1 = x_high[31:HALF] + {1'b0, mrg[30:HALF]} + 1'b1;
+
   reg [63:0] z_s1;
 
   always @(posedge clk) begin
-    z_s1 <= {lcg[63:32] + {1'b0, mrg}, lcg[31:0]};
+    z_s1 <= {z_low[HALF] ? z_high_1 : z_high_0, z_low[HALF-1:0], lcg[31:0]};
   end
 
   // ==========================================================================
-  // Stage 2: leading zeros of U
+  // Stage 2: leading zeros of U and the bits below the leading one
   // ==========================================================================
-  reg [U_WIDTH-1:0] u_s2;
+  // Only the segment and position bits are kept, the rest of U is dropped.
+  wire [U_WIDTH-1:0] u = z_s1[U_WIDTH-1:0];
+  wire [LZ_WIDTH-1:0] zeros = leading_zeros(u);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [U_WIDTH-1:0] aligned = u << zeros;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   reg [LZ_WIDTH-1:0] zeros_s2;
+  reg [SEG_BITS-1:0] segment_s2;
+  reg [POS_BITS-1:0] position_s2;
   reg sign_s2;
 
   always @(posedge clk) begin
-    u_s2     <= z_s1[U_WIDTH-1:0];
-    zeros_s2 <= leading_zeros(z_s1[U_WIDTH-1:0]);
-    sign_s2  <= z_s1[63];
+    zeros_s2    <= zeros;
+    segment_s2  <= aligned[U_WIDTH-2-:SEG_BITS];
+    position_s2 <= aligned[U_WIDTH-2-SEG_BITS-:POS_BITS];
+    sign_s2     <= z_s1[63];
   end
 
   // ==========================================================================
-  // Stage 3: bits below the leading one
+  // Stage 3: table entry
   // ==========================================================================
-  // Only the segment and position bits are kept, the rest of U is dropped.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [U_WIDTH-1:0] aligned = u_s2 << zeros_s2;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LZ_WIDTH+SEG_BITS-1:0] address = {zeros_s2, segment_s2};
+  wire [ENTRY_WIDTH-1:0] entry = HCE_NOISE_TABLE[address*ENTRY_WIDTH+:ENTRY_WIDTH];
 
-  reg [LZ_WIDTH-1:0] zeros_s3;
-  reg [SEG_BITS-1:0] segment_s3;
-  reg [POS_BITS-1:0] position_s3;
+  reg [C0_WIDTH-1:0] c0_s3;
+  reg signed [C1_WIDTH-1:0] c1_s3;
+  reg signed [C2_WIDTH-1:0] c2_s3;
+  reg [TT_WIDTH-1:0] tt_s3;
   reg sign_s3;
 
   always @(posedge clk) begin
-    zeros_s3    <= zeros_s2;
-    segment_s3  <= aligned[U_WIDTH-2-:SEG_BITS];
-    position_s3 <= aligned[U_WIDTH-2-SEG_BITS-:POS_BITS];
-    sign_s3     <= sign_s2;
+    c0_s3   <= entry[C0_WIDTH-1:0];
+    c1_s3   <= entry[C0_WIDTH+:C1_WIDTH];
+    c2_s3   <= entry[C0_WIDTH+C1_WIDTH+:C2_WIDTH];
+    tt_s3   <= {position_s2, 1'b1};
+    sign_s3 <= sign_s2;
   end
 
   // ==========================================================================
-  // Stage 4: table entry
+  // Stage 4: partial products of C2 tt and C1 tt
   // ==========================================================================
-  wire [LZ_WIDTH+SEG_BITS-1:0] address = {zeros_s3, segment_s3};
-  wire [ENTRY_WIDTH-1:0] entry = HCE_NOISE_TABLE[address*ENTRY_WIDTH+:ENTRY_WIDTH];
+  // r tt is formed as C1 tt + h tt, so C1 tt is taken beside C2 tt and the
+  // add r = C1 + h is never made. Each product is split at tt bit 8.
+  wire signed [PART:0] tt_low = {1'b0, tt_s3[PART-1:0]};
+  wire signed [PART:0] tt_high = {1'b0, tt_s3[TT_WIDTH-1:PART]};
 
+  reg signed [C2_WIDTH+PART:0] c2_low_s4;
+  reg signed [C2_WIDTH+PART:0] c2_high_s4;
+  reg signed [C1_WIDTH+PART:0] c1_low_s4;
+  reg signed [C1_WIDTH+PART:0] c1_high_s4;
   reg [C0_WIDTH-1:0] c0_s4;
-  reg signed [C1_WIDTH-1:0] c1_s4;
-  reg signed [C2_WIDTH-1:0] c2_s4;
   reg [TT_WIDTH-1:0] tt_s4;
   reg sign_s4;
 
   always @(posedge clk) begin
-    c0_s4   <= entry[C0_WIDTH-1:0];
-    c1_s4   <= entry[C0_WIDTH+:C1_WIDTH];
-    c2_s4   <= entry[C0_WIDTH+C1_WIDTH+:C2_WIDTH];
-    tt_s4   <= {position_s3, 1'b1};
-    sign_s4 <= sign_s3;
+    c2_low_s4  <= c2_s3 * tt_low;
+    c2_high_s4 <= c2_s3 * tt_high;
+    c1_low_s4  <= c1_s3 * tt_low;
+    c1_high_s4 <= c1_s3 * tt_high;
+    c0_s4      <= c0_s3;
+    tt_s4      <= tt_s3;
+    sign_s4    <= sign_s3;
   end
 
   // ==========================================================================
-  // Stage 5: C2 tt
+  // Stage 5: h = floor(C2 tt / 2^16) and C1 tt
   // ==========================================================================
-  // Only the bits above the floor point are used
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [H_WIDTH-1:0] h_prod_s5;
+  wire [H_WIDTH-1:0] c2_tt = {c2_high_s4, {PART{1'b0}}} + {{PART{c2_low_s4[C2_WIDTH+PART]}}, c2_low_s4};
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [Q_WIDTH-1:0] c1_tt = {c1_high_s4, {PART{1'b0}}} + {{PART{c1_low_s4[C1_WIDTH+PART]}}, c1_low_s4};
+
+  reg signed [H_KEEP-1:0] h_s5;
+  reg [Q_WIDTH-1:0] c1_tt_s5;
   reg [C0_WIDTH-1:0] c0_s5;
-  reg signed [C1_WIDTH-1:0] c1_s5;
   reg [TT_WIDTH-1:0] tt_s5;
   reg sign_s5;
 
   always @(posedge clk) begin
-    h_prod_s5 <= c2_s4 * $signed({1'b0, tt_s4});
-    c0_s5     <= c0_s4;
-    c1_s5     <= c1_s4;
-    tt_s5     <= tt_s4;
-    sign_s5   <= sign_s4;
+    h_s5     <= c2_tt[H_WIDTH-1:HCE_NOISE_H_SHIFT];
+    c1_tt_s5 <= c1_tt;
+    c0_s5    <= c0_s4;
+    tt_s5    <= tt_s4;
+    sign_s5  <= sign_s4;
   end
 
   // ==========================================================================
-  // Stage 6: r = C1 + h
+  // Stage 6: partial products of h tt, and C0 2^14 + C1 tt
   // ==========================================================================
-  // The table generator checks that r fits C1_WIDTH bits for every entry.
-  wire signed [H_KEEP-1:0] h = h_prod_s5[H_WIDTH-1:HCE_NOISE_H_SHIFT];
+  // The sum with C0 keeps the bits below 2^14 apart, so its add starts at
+  // bit 14.
+  wire signed [PART:0] tt5_low = {1'b0, tt_s5[PART-1:0]};
+  wire signed [PART:0] tt5_high = {1'b0, tt_s5[TT_WIDTH-1:PART]};
 
-  reg signed [C1_WIDTH-1:0] r_s6;
-  reg [C0_WIDTH-1:0] c0_s6;
-  reg [TT_WIDTH-1:0] tt_s6;
+  reg signed [H_KEEP+PART:0] h_low_s6;
+  reg signed [H_KEEP+PART:0] h_high_s6;
+  reg [Y_WIDTH-1:0] base_high_s6;
+  reg [FLOOR-1:0] base_low_s6;
   reg sign_s6;
 
   always @(posedge clk) begin
-    r_s6    <= c1_s5 + {{(C1_WIDTH - H_KEEP) {h[H_KEEP-1]}}, h};
-    c0_s6   <= c0_s5;
-    tt_s6   <= tt_s5;
-    sign_s6 <= sign_s5;
+    h_low_s6     <= h_s5 * tt5_low;
+    h_high_s6    <= h_s5 * tt5_high;
+    base_high_s6 <= {{(Y_WIDTH - C0_WIDTH) {1'b0}}, c0_s5} +
+                    {{(Y_WIDTH - Q_WIDTH + FLOOR) {c1_tt_s5[Q_WIDTH-1]}}, c1_tt_s5[Q_WIDTH-1:FLOOR]};
+    base_low_s6  <= c1_tt_s5[FLOOR-1:0];
+    sign_s6      <= sign_s5;
   end
 
   // ==========================================================================
-  // Stage 7: r tt
+  // Stage 7: h tt, and the carry out of the bits below 2^14
   // ==========================================================================
+  wire [HT_WIDTH-1:0] h_tt = {h_high_s6, {PART{1'b0}}} + {{PART{h_low_s6[H_KEEP+PART]}}, h_low_s6};
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [Q_WIDTH-1:0] q_prod_s7;
+  wire [FLOOR:0] below = {1'b0, base_low_s6} + {1'b0, h_tt[FLOOR-1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [C0_WIDTH-1:0] c0_s7;
+
+  reg [HT_WIDTH-FLOOR-1:0] h_tt_high_s7;
+  reg below_carry_s7;
+  reg [Y_WIDTH-1:0] base_high_s7;
   reg sign_s7;
 
   always @(posedge clk) begin
-    q_prod_s7 <= r_s6 * $signed({1'b0, tt_s6});
-    c0_s7     <= c0_s6;
-    sign_s7   <= sign_s6;
+    h_tt_high_s7   <= h_tt[HT_WIDTH-1:FLOOR];
+    below_carry_s7 <= below[FLOOR];
+    base_high_s7   <= base_high_s6;
+    sign_s7        <= sign_s6;
   end
 
   // ==========================================================================
-  // Stage 8: y = C0 + r tt / 2^14 and G = y / 2^4
+  // Stage 8: y = C0 + floor(r tt / 2^14) and G = y / 2^4
   // ==========================================================================
-  // The generator checks that y lies in 0 to 2^24 - 1, so the top bit of the
-  // sum and the bits below the G point are dropped.
-  wire signed [Q_KEEP-1:0] q = q_prod_s7[Q_WIDTH-1:HCE_NOISE_Y_SHIFT];
+  // The generator checks that y lies in 0 to 2^24 - 1, so the top bits of
+  // the sum and the bits below the G point are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [Y_WIDTH-1:0] y = {1'b0, c0_s7} + {{(Y_WIDTH - Q_KEEP) {q[Q_KEEP-1]}}, q};
+  wire [Y_WIDTH-1:0] y = base_high_s7 +
+      {{(Y_WIDTH - HT_WIDTH + FLOOR) {h_tt_high_s7[HT_WIDTH-FLOOR-1]}}, h_tt_high_s7} +
+      {{(Y_WIDTH - 1) {1'b0}}, below_carry_s7};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin

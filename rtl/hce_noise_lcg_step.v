@@ -13,92 +13,148 @@ module hce_noise_lcg_step #(
 );
 
   // verilog_format: off
-  localparam PART       = 16;
-  localparam PRODUCT    = 2 * PART;
-  localparam WORD       = 32;
-  localparam LOW_WIDTH  = WORD + 2;
+  localparam WIDTH      = 64;
+  localparam LOW        = 22;
+  localparam MID        = 21;
+  localparam HIGH       = WIDTH - LOW - MID;
+  localparam DIGITS     = ones_below(naf_plus(MULT) | naf_minus(MULT), WIDTH);
+  localparam TERMS      = DIGITS + 1;
+  localparam NEGATIVES  = ones_below(naf_minus(MULT), WIDTH);
+  // Each complemented term is one short of the negation
+  localparam [WIDTH-1:0] CONSTANT = ADD + {{(WIDTH - 32) {1'b0}}, NEGATIVES[31:0]};
   // verilog_format: on
 
   input wire clk;
   input wire load;
-  input wire [63:0] load_value;
-  output reg [63:0] state;
+  input wire [WIDTH-1:0] load_value;
+  output reg [WIDTH-1:0] state;
+
+  // Non-adjacent form of the multiplier, with digits of -1 in the minus mask.
+  // A digit at 2^64 vanishes modulo 2^64.
+  function [WIDTH-1:0] naf_plus;
+    input [WIDTH-1:0] multiplier;
+    reg [WIDTH+1:0] rest;
+    integer position;
+    begin
+      rest = {2'b00, multiplier};
+      naf_plus = {WIDTH{1'b0}};
+      for (position = 0; position < WIDTH; position = position + 1) begin
+        if (rest[0] && !rest[1]) begin
+          naf_plus[position] = 1'b1;
+          rest = rest - 1'b1;
+        end else if (rest[0]) begin
+          rest = rest + 1'b1;
+        end
+        rest = rest >> 1;
+      end
+    end
+  endfunction
+
+  function [WIDTH-1:0] naf_minus;
+    input [WIDTH-1:0] multiplier;
+    reg [WIDTH+1:0] rest;
+    integer position;
+    begin
+      rest = {2'b00, multiplier};
+      naf_minus = {WIDTH{1'b0}};
+      for (position = 0; position < WIDTH; position = position + 1) begin
+        if (rest[0] && rest[1]) begin
+          naf_minus[position] = 1'b1;
+          rest = rest + 1'b1;
+        end else if (rest[0]) begin
+          rest = rest - 1'b1;
+        end
+        rest = rest >> 1;
+      end
+    end
+  endfunction
+
+  function integer ones_below;
+    input [WIDTH-1:0] mask;
+    input integer limit;
+    integer position;
+    begin
+      ones_below = 0;
+      for (position = 0; position < limit; position = position + 1) begin
+        ones_below = ones_below + mask[position];
+      end
+    end
+  endfunction
 
   // ==========================================================================
-  // Stage 1: 16 x 16 partial products of the low 64 bits
+  // Stage 1: shifted terms to a carry-save pair
   // ==========================================================================
-  // Product (i, j) is state part i times MULT part j and has the weight
-  // 2^(16 (i + j)). Products of weight 2^48 keep only their low half.
-  wire [PART-1:0] x0 = state[0*PART+:PART];
-  wire [PART-1:0] x1 = state[1*PART+:PART];
-  wire [PART-1:0] x2 = state[2*PART+:PART];
-  wire [PART-1:0] x3 = state[3*PART+:PART];
+  // Each non-zero digit of the multiplier gives the state shifted by its
+  // position, complemented for a digit of -1.
+  localparam [WIDTH-1:0] PLUS = naf_plus(MULT);
+  localparam [WIDTH-1:0] MINUS = naf_minus(MULT);
 
-  reg [PRODUCT-1:0] p00_s1;
-  reg [PRODUCT-1:0] p01_s1;
-  reg [PRODUCT-1:0] p10_s1;
-  reg [PRODUCT-1:0] p02_s1;
-  reg [PRODUCT-1:0] p11_s1;
-  reg [PRODUCT-1:0] p20_s1;
-  reg [PART-1:0] p03_s1;
-  reg [PART-1:0] p12_s1;
-  reg [PART-1:0] p21_s1;
-  reg [PART-1:0] p30_s1;
+  wire [TERMS*WIDTH-1:0] terms;
+  wire [2*WIDTH-1:0] pair;
+  reg [2*WIDTH-1:0] pair_s1;
+
+  genvar digit;
+  generate
+    for (digit = 0; digit < WIDTH; digit = digit + 1) begin : g_digit
+      localparam INDEX = ones_below(PLUS | MINUS, digit);
+
+      if (PLUS[digit]) begin : g_plus
+        assign terms[INDEX*WIDTH+:WIDTH] = state << digit;
+      end else if (MINUS[digit]) begin : g_minus
+        assign terms[INDEX*WIDTH+:WIDTH] = ~(state << digit);
+      end
+    end
+  endgenerate
+
+  assign terms[DIGITS*WIDTH+:WIDTH] = CONSTANT;
+
+  hce_noise_csa #(
+      .WIDTH     (WIDTH),
+      .INPUTS    (TERMS),
+      .OUTPUTS   (2),
+      .END_AROUND(0)
+  ) u_csa (
+      .terms(terms),
+      .sums (pair)
+  );
 
   always @(posedge clk) begin
-    p00_s1 <= x0 * MULT[0*PART+:PART];
-    p01_s1 <= x0 * MULT[1*PART+:PART];
-    p10_s1 <= x1 * MULT[0*PART+:PART];
-    p02_s1 <= x0 * MULT[2*PART+:PART];
-    p11_s1 <= x1 * MULT[1*PART+:PART];
-    p20_s1 <= x2 * MULT[0*PART+:PART];
-    p03_s1 <= x0 * MULT[3*PART+:PART];
-    p12_s1 <= x1 * MULT[2*PART+:PART];
-    p21_s1 <= x2 * MULT[1*PART+:PART];
-    p30_s1 <= x3 * MULT[0*PART+:PART];
+    pair_s1 <= pair;
   end
 
   // ==========================================================================
-  // Stage 2: pairs of terms per word
+  // Stages 2 to 4: sum of the pair in three parts, low part first
   // ==========================================================================
-  // The weight 2^16 products split at bit 32. Their high halves share a word
-  // with a weight 2^48 sum, so they are joined without an add.
-  reg [  WORD:0] low_a_s2;
-  reg [  WORD:0] low_b_s2;
-  reg [WORD-1:0] high_a_s2;
-  reg [WORD-1:0] high_b_s2;
-  reg [WORD-1:0] high_c_s2;
-  reg [WORD-1:0] high_d_s2;
+  wire [WIDTH-1:0] pair_a = pair_s1[0+:WIDTH];
+  wire [WIDTH-1:0] pair_b = pair_s1[WIDTH+:WIDTH];
+
+  reg [LOW:0] low_s2;
+  reg [WIDTH-LOW-1:0] upper_a_s2;
+  reg [WIDTH-LOW-1:0] upper_b_s2;
 
   always @(posedge clk) begin
-    low_a_s2  <= {1'b0, p00_s1} + {1'b0, p01_s1[PART-1:0], {PART{1'b0}}};
-    low_b_s2  <= {1'b0, p10_s1[PART-1:0], {PART{1'b0}}} + {1'b0, ADD[WORD-1:0]};
-    high_a_s2 <= p02_s1 + p11_s1;
-    high_b_s2 <= p20_s1 + ADD[2*WORD-1:WORD];
-    high_c_s2 <= {p03_s1 + p12_s1, p01_s1[PRODUCT-1:PART]};
-    high_d_s2 <= {p21_s1 + p30_s1, p10_s1[PRODUCT-1:PART]};
+    low_s2     <= {1'b0, pair_a[LOW-1:0]} + {1'b0, pair_b[LOW-1:0]};
+    upper_a_s2 <= pair_a[WIDTH-1:LOW];
+    upper_b_s2 <= pair_b[WIDTH-1:LOW];
   end
 
-  // ==========================================================================
-  // Stage 3: word sums
-  // ==========================================================================
-  reg [LOW_WIDTH-1:0] low_s3;
-  reg [WORD-1:0] high_ab_s3;
-  reg [WORD-1:0] high_cd_s3;
+  reg [LOW-1:0] low_s3;
+  reg [MID:0] mid_s3;
+  reg [HIGH-1:0] high_a_s3;
+  reg [HIGH-1:0] high_b_s3;
 
   always @(posedge clk) begin
-    low_s3     <= {1'b0, low_a_s2} + {1'b0, low_b_s2};
-    high_ab_s3 <= high_a_s2 + high_b_s2;
-    high_cd_s3 <= high_c_s2 + high_d_s2;
+    low_s3    <= low_s2[LOW-1:0];
+    mid_s3    <= {1'b0, upper_a_s2[MID-1:0]} + {1'b0, upper_b_s2[MID-1:0]} +
+                 {{MID{1'b0}}, low_s2[LOW]};
+    high_a_s3 <= upper_a_s2[WIDTH-LOW-1:MID];
+    high_b_s3 <= upper_b_s2[WIDTH-LOW-1:MID];
   end
 
-  // ==========================================================================
-  // Stage 4: state, with the low word carry
-  // ==========================================================================
-  wire [WORD-1:0] high_sum = high_ab_s3 + high_cd_s3 + {{(WORD - 2) {1'b0}}, low_s3[LOW_WIDTH-1:WORD]};
+  wire [HIGH-1:0] high_sum = high_a_s3 + high_b_s3 + {{(HIGH - 1) {1'b0}}, mid_s3[MID]};
 
   always @(posedge clk) begin
-    state <= load ? load_value : {high_sum, low_s3[WORD-1:0]};
+    state <= load ? load_value : {high_sum, mid_s3[MID-1:0], low_s3};
   end
 
 endmodule

@@ -3,7 +3,7 @@
 // ============================================================================
 
 module hce_noise_mrg_step #(
-    parameter [5*31-1:0] COEF = {5{31'd0}}
+    parameter [5*31-1:0] COEF = {{4{31'd0}}, 31'd1}
 ) (
     clk,
     load,
@@ -15,16 +15,11 @@ module hce_noise_mrg_step #(
   // verilog_format: off
   localparam TAPS       = 5;
   localparam WIDTH      = 31;
-  localparam PART       = 16;
-  localparam HIGH       = WIDTH - PART;
-  localparam TERMS      = 4 * TAPS;
-  localparam TERM_WIDTH = 32;
-  localparam S2_WIDTH   = TERM_WIDTH + 1;
-  localparam S3_WIDTH   = TERM_WIDTH + 2;
-  localparam S4_WIDTH   = TERM_WIDTH + 3;
-  localparam S5_WIDTH   = TERM_WIDTH + 4;
-  localparam SUM_WIDTH  = TERM_WIDTH + 5;
-  localparam [WIDTH-1:0] MODULUS = {WIDTH{1'b1}};
+  localparam DIGITS     = WIDTH + 1;
+  localparam HALF       = 16;
+  localparam HIGH       = WIDTH - HALF;
+  localparam TERMS      = digits_before(COEF, TAPS);
+  localparam S2_VECTORS = 6;
   // verilog_format: on
 
   input wire clk;
@@ -33,98 +28,197 @@ module hce_noise_mrg_step #(
   input wire [TAPS*WIDTH-1:0] history;
   output reg [WIDTH-1:0] value;
 
+  // Non-adjacent form of a coefficient, with digits of -1 in the minus mask
+  function [DIGITS-1:0] naf_plus;
+    input [WIDTH-1:0] coefficient;
+    reg [DIGITS:0] rest;
+    integer position;
+    begin
+      rest = {2'b00, coefficient};
+      naf_plus = {DIGITS{1'b0}};
+      for (position = 0; position < DIGITS; position = position + 1) begin
+        if (rest[0] && !rest[1]) begin
+          naf_plus[position] = 1'b1;
+          rest = rest - 1'b1;
+        end else if (rest[0]) begin
+          rest = rest + 1'b1;
+        end
+        rest = rest >> 1;
+      end
+    end
+  endfunction
+
+  function [DIGITS-1:0] naf_minus;
+    input [WIDTH-1:0] coefficient;
+    reg [DIGITS:0] rest;
+    integer position;
+    begin
+      rest = {2'b00, coefficient};
+      naf_minus = {DIGITS{1'b0}};
+      for (position = 0; position < DIGITS; position = position + 1) begin
+        if (rest[0] && rest[1]) begin
+          naf_minus[position] = 1'b1;
+          rest = rest + 1'b1;
+        end else if (rest[0]) begin
+          rest = rest - 1'b1;
+        end
+        rest = rest >> 1;
+      end
+    end
+  endfunction
+
+  function integer ones_below;
+    input [DIGITS-1:0] mask;
+    input integer limit;
+    integer position;
+    begin
+      ones_below = 0;
+      for (position = 0; position < limit; position = position + 1) begin
+        ones_below = ones_below + mask[position];
+      end
+    end
+  endfunction
+
+  // Terms of the taps below a tap
+  function integer digits_before;
+    input [TAPS*WIDTH-1:0] coefficients;
+    input integer tap_limit;
+    integer tap_index;
+    reg [WIDTH-1:0] coefficient;
+    begin
+      digits_before = 0;
+      for (tap_index = 0; tap_index < tap_limit; tap_index = tap_index + 1) begin
+        coefficient   = coefficients[tap_index*WIDTH+:WIDTH];
+        digits_before = digits_before + ones_below(naf_plus(coefficient), DIGITS) +
+            ones_below(naf_minus(coefficient), DIGITS);
+      end
+    end
+  endfunction
+
   // ==========================================================================
-  // Stage 1: partial products folded to 32 bits
+  // Stage 1: history copy
   // ==========================================================================
-  // Modulo 2^31 - 1 a product with 2^16 is a 31-bit rotation and a product
-  // with 2^32 is a shift by one, so every partial product becomes one term
-  // below 2^32 without an add.
-  reg [TERMS*TERM_WIDTH-1:0] term_s1;
+  // Every lane keeps its own copy of the history, because the five ring
+  // values feed the terms of all eight lanes.
+  reg [TAPS*WIDTH-1:0] history_s1;
+
+  always @(posedge clk) begin
+    history_s1 <= history;
+  end
+
+  // ==========================================================================
+  // Stage 2: terms and first carry-save levels
+  // ==========================================================================
+  // Modulo 2^31 - 1 a product with 2^k is a rotation by k mod 31 and a
+  // negation is the complement, so each non-zero digit of a coefficient
+  // gives one rotated, possibly complemented copy of the history value.
+  wire [TERMS*WIDTH-1:0] terms;
+  wire [S2_VECTORS*WIDTH-1:0] partial;
+  reg [S2_VECTORS*WIDTH-1:0] partial_s2;
 
   genvar tap;
+  genvar digit;
   generate
     for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_tap
-      wire [  PART-1:0] x_low = history[tap*WIDTH+:PART];
-      wire [  HIGH-1:0] x_high = history[tap*WIDTH+PART+:HIGH];
-      wire [  PART-1:0] c_low = COEF[tap*WIDTH+:PART];
-      wire [  HIGH-1:0] c_high = COEF[tap*WIDTH+PART+:HIGH];
-      wire [2*PART-1:0] low_low = x_low * c_low;
-      wire [ WIDTH-1:0] low_high = x_low * c_high;
-      wire [ WIDTH-1:0] high_low = x_high * c_low;
-      wire [2*HIGH-1:0] high_high = x_high * c_high;
+      localparam [DIGITS-1:0] PLUS = naf_plus(COEF[tap*WIDTH+:WIDTH]);
+      localparam [DIGITS-1:0] MINUS = naf_minus(COEF[tap*WIDTH+:WIDTH]);
+      localparam FIRST = digits_before(COEF, tap);
 
-      always @(posedge clk) begin
-        term_s1[(4*tap+0)*TERM_WIDTH+:TERM_WIDTH] <= low_low;
-        term_s1[(4*tap+1)*TERM_WIDTH+:TERM_WIDTH] <= {
-          1'b0, low_high[HIGH-1:0], low_high[WIDTH-1:HIGH]
-        };
-        term_s1[(4*tap+2)*TERM_WIDTH+:TERM_WIDTH] <= {
-          1'b0, high_low[HIGH-1:0], high_low[WIDTH-1:HIGH]
-        };
-        term_s1[(4*tap+3)*TERM_WIDTH+:TERM_WIDTH] <= {1'b0, high_high, 1'b0};
+      // Only the rotations of this coefficient's digits are read
+      wire [WIDTH-1:0] x = history_s1[tap*WIDTH+:WIDTH];
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [2*WIDTH-1:0] doubled = {x, x};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      for (digit = 0; digit < DIGITS; digit = digit + 1) begin : g_digit
+        localparam INDEX = FIRST + ones_below(PLUS | MINUS, digit);
+        localparam ROTATE = digit % WIDTH;
+
+        if (PLUS[digit]) begin : g_plus
+          assign terms[INDEX*WIDTH+:WIDTH] = doubled[WIDTH-ROTATE+:WIDTH];
+        end else if (MINUS[digit]) begin : g_minus
+          assign terms[INDEX*WIDTH+:WIDTH] = ~doubled[WIDTH-ROTATE+:WIDTH];
+        end
       end
     end
   endgenerate
 
-  // ==========================================================================
-  // Stages 2 to 6: adder tree, 20 terms to one
-  // ==========================================================================
-  reg [10*S2_WIDTH-1:0] sum_s2;
-  reg [ 5*S3_WIDTH-1:0] sum_s3;
-  reg [ 3*S4_WIDTH-1:0] sum_s4;
-  reg [ 2*S5_WIDTH-1:0] sum_s5;
-  reg [  SUM_WIDTH-1:0] sum_s6;
-
-  genvar pair;
-  generate
-    for (pair = 0; pair < 10; pair = pair + 1) begin : g_s2
-      always @(posedge clk) begin
-        sum_s2[pair*S2_WIDTH+:S2_WIDTH] <= {1'b0, term_s1[2*pair*TERM_WIDTH+:TERM_WIDTH]} +
-                                           {1'b0, term_s1[(2*pair+1)*TERM_WIDTH+:TERM_WIDTH]};
-      end
-    end
-
-    for (pair = 0; pair < 5; pair = pair + 1) begin : g_s3
-      always @(posedge clk) begin
-        sum_s3[pair*S3_WIDTH+:S3_WIDTH] <= {1'b0, sum_s2[2*pair*S2_WIDTH+:S2_WIDTH]} +
-                                           {1'b0, sum_s2[(2*pair+1)*S2_WIDTH+:S2_WIDTH]};
-      end
-    end
-  endgenerate
+  hce_noise_csa #(
+      .WIDTH     (WIDTH),
+      .INPUTS    (TERMS),
+      .OUTPUTS   (S2_VECTORS),
+      .END_AROUND(1)
+  ) u_csa_s2 (
+      .terms(terms),
+      .sums (partial)
+  );
 
   always @(posedge clk) begin
-    sum_s4[0*S4_WIDTH+:S4_WIDTH] <= {1'b0, sum_s3[0*S3_WIDTH+:S3_WIDTH]} +
-                                    {1'b0, sum_s3[1*S3_WIDTH+:S3_WIDTH]};
-    sum_s4[1*S4_WIDTH+:S4_WIDTH] <= {1'b0, sum_s3[2*S3_WIDTH+:S3_WIDTH]} +
-                                    {1'b0, sum_s3[3*S3_WIDTH+:S3_WIDTH]};
-    sum_s4[2*S4_WIDTH+:S4_WIDTH] <= {1'b0, sum_s3[4*S3_WIDTH+:S3_WIDTH]};
-    sum_s5[0*S5_WIDTH+:S5_WIDTH] <= {1'b0, sum_s4[0*S4_WIDTH+:S4_WIDTH]} +
-                                    {1'b0, sum_s4[1*S4_WIDTH+:S4_WIDTH]};
-    sum_s5[1*S5_WIDTH+:S5_WIDTH] <= {1'b0, sum_s4[2*S4_WIDTH+:S4_WIDTH]};
-    sum_s6 <= {1'b0, sum_s5[0*S5_WIDTH+:S5_WIDTH]} + {1'b0, sum_s5[1*S5_WIDTH+:S5_WIDTH]};
+    partial_s2 <= partial;
   end
 
   // ==========================================================================
-  // Stage 7: fold the bits above 2^31
+  // Stage 3: carry-save pair
   // ==========================================================================
-  reg [WIDTH:0] fold_s7;
+  wire [2*WIDTH-1:0] pair;
+  reg  [2*WIDTH-1:0] pair_s3;
+
+  hce_noise_csa #(
+      .WIDTH     (WIDTH),
+      .INPUTS    (S2_VECTORS),
+      .OUTPUTS   (2),
+      .END_AROUND(1)
+  ) u_csa_s3 (
+      .terms(partial_s2),
+      .sums (pair)
+  );
 
   always @(posedge clk) begin
-    fold_s7 <= {1'b0, sum_s6[WIDTH-1:0]} + {{(2 * WIDTH - SUM_WIDTH + 1) {1'b0}}, sum_s6[SUM_WIDTH-1:WIDTH]};
+    pair_s3 <= pair;
   end
 
   // ==========================================================================
-  // Stage 8: canonical residue
+  // Stages 4 and 5: sum of the pair, low half first
   // ==========================================================================
-  // With a carry out of the fold the low part is at most 62, so adding the
-  // carry back never reaches the modulus. Without a carry only the modulus
-  // itself has to become zero.
-  wire [WIDTH-1:0] fold_low = fold_s7[WIDTH-1:0];
-  wire [WIDTH-1:0] residue = fold_s7[WIDTH] ? fold_low + 1'b1 :
-                             (fold_low == MODULUS) ? {WIDTH{1'b0}} : fold_low;
+  wire [WIDTH-1:0] pair_a = pair_s3[0+:WIDTH];
+  wire [WIDTH-1:0] pair_b = pair_s3[WIDTH+:WIDTH];
+
+  reg [HALF:0] low_s4;
+  reg [HIGH-1:0] high_a_s4;
+  reg [HIGH-1:0] high_b_s4;
+  reg [WIDTH:0] sum_s5;
 
   always @(posedge clk) begin
-    value <= load ? load_value : residue;
+    low_s4    <= {1'b0, pair_a[HALF-1:0]} + {1'b0, pair_b[HALF-1:0]};
+    high_a_s4 <= pair_a[WIDTH-1:HALF];
+    high_b_s4 <= pair_b[WIDTH-1:HALF];
+    sum_s5    <= {{1'b0, high_a_s4} + {1'b0, high_b_s4} + {{HIGH{1'b0}}, low_s4[HALF]}, low_s4[HALF-1:0]};
+  end
+
+  // ==========================================================================
+  // Stages 6 and 7: end-around carry and canonical residue
+  // ==========================================================================
+  // The carry out of bit 30 is worth 1. The residue is the modulus itself
+  // exactly when the sum is 2^31 - 1 without a carry or 2^31 - 2 with one,
+  // and it is then replaced by zero.
+  reg [HALF:0] wrap_low_s6;
+  reg [HIGH-1:0] wrap_high_s6;
+  reg wrap_zero_s6;
+  reg [WIDTH-1:0] residue_s7;
+
+  always @(posedge clk) begin
+    wrap_low_s6  <= {1'b0, sum_s5[HALF-1:0]} + {{HALF{1'b0}}, sum_s5[WIDTH]};
+    wrap_high_s6 <= sum_s5[WIDTH-1:HALF];
+    wrap_zero_s6 <= (&sum_s5[WIDTH-1:1]) & (sum_s5[0] ^ sum_s5[WIDTH]);
+    residue_s7   <= wrap_zero_s6 ? {WIDTH{1'b0}} :
+                    {wrap_high_s6 + {{(HIGH - 1) {1'b0}}, wrap_low_s6[HALF]}, wrap_low_s6[HALF-1:0]};
+  end
+
+  // ==========================================================================
+  // Stage 8: ring value
+  // ==========================================================================
+  always @(posedge clk) begin
+    value <= load ? load_value : residue_s7;
   end
 
 endmodule

@@ -21,14 +21,19 @@ module hce_noise_scale (
   localparam G_WIDTH       = HCE_NOISE_G_WIDTH;
   localparam M_WIDTH       = 16;
   localparam E_WIDTH       = 4;
-  localparam LOW_WIDTH     = 16;
-  localparam HIGH_WIDTH    = G_WIDTH - LOW_WIDTH;
+  localparam LEVEL_WIDTH   = M_WIDTH + E_WIDTH;
+  localparam G_LOW         = G_WIDTH / 2;
+  localparam G_HIGH        = G_WIDTH - G_LOW;
+  localparam M_LOW         = M_WIDTH / 2;
+  localparam M_HIGH        = M_WIDTH - M_LOW;
+  localparam HALF_WIDTH    = G_HIGH + M_WIDTH;
   localparam PRODUCT_WIDTH = G_WIDTH + M_WIDTH;
   localparam SHIFT_BASE    = 19;   // 20 - E for E = 0, one bit kept for rounding
   localparam SHIFT_MIN     = SHIFT_BASE - 15;
   localparam SHIFTED_WIDTH = PRODUCT_WIDTH - SHIFT_MIN;
+  localparam KEEP_WIDTH    = HCE_NOISE_WIDTH;
   localparam MAG_WIDTH     = HCE_NOISE_WIDTH - 1;
-  localparam [SHIFTED_WIDTH-1:0] MAG_MAX = {{(SHIFTED_WIDTH - MAG_WIDTH) {1'b0}}, {MAG_WIDTH{1'b1}}};
+  localparam [HCE_NOISE_WIDTH-1:0] MAG_MAX = {1'b0, {MAG_WIDTH{1'b1}}};
   // verilog_format: on
 
   input wire clk;
@@ -37,75 +42,101 @@ module hce_noise_scale (
   input wire sign;
   // Start mask, aligned with stage 4
   input wire valid;
-  input wire [M_WIDTH+E_WIDTH-1:0] level;
+  input wire [LEVEL_WIDTH-1:0] level;
   output reg [HCE_NOISE_WIDTH-1:0] noise;
 
   // ==========================================================================
-  // Stage 1: partial products of G M
+  // Level copy of this lane
   // ==========================================================================
-  reg [LOW_WIDTH+M_WIDTH-1:0] prod_low_s1;
-  reg [HIGH_WIDTH+M_WIDTH-1:0] prod_high_s1;
+  reg [LEVEL_WIDTH-1:0] level_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) level_q <= {LEVEL_WIDTH{1'b0}};
+    else level_q <= level;
+  end
+
+  // ==========================================================================
+  // Stage 1: 10 x 8 partial products of G M
+  // ==========================================================================
+  wire [G_LOW-1:0] g_low = magnitude[G_LOW-1:0];
+  wire [G_HIGH-1:0] g_high = magnitude[G_WIDTH-1:G_LOW];
+  wire [M_LOW-1:0] m_low = level_q[M_LOW-1:0];
+  wire [M_HIGH-1:0] m_high = level_q[M_WIDTH-1:M_LOW];
+
+  reg [G_LOW+M_LOW-1:0] part_ll_s1;
+  reg [G_LOW+M_HIGH-1:0] part_lh_s1;
+  reg [G_HIGH+M_LOW-1:0] part_hl_s1;
+  reg [G_HIGH+M_HIGH-1:0] part_hh_s1;
   reg [E_WIDTH-1:0] exponent_s1;
   reg sign_s1;
 
   always @(posedge clk) begin
-    prod_low_s1  <= magnitude[LOW_WIDTH-1:0] * level[M_WIDTH-1:0];
-    prod_high_s1 <= magnitude[G_WIDTH-1:LOW_WIDTH] * level[M_WIDTH-1:0];
-    exponent_s1  <= level[M_WIDTH+:E_WIDTH];
-    sign_s1      <= sign;
+    part_ll_s1  <= g_low * m_low;
+    part_lh_s1  <= g_low * m_high;
+    part_hl_s1  <= g_high * m_low;
+    part_hh_s1  <= g_high * m_high;
+    exponent_s1 <= level_q[M_WIDTH+:E_WIDTH];
+    sign_s1     <= sign;
   end
 
   // ==========================================================================
-  // Stage 2: product
+  // Stage 2: products of the two halves of G
   // ==========================================================================
-  reg [PRODUCT_WIDTH-1:0] product_s2;
+  reg [G_LOW+M_WIDTH-1:0] low_s2;
+  reg [HALF_WIDTH-1:0] high_s2;
   reg [E_WIDTH-1:0] exponent_s2;
   reg sign_s2;
 
   always @(posedge clk) begin
-    product_s2  <= {prod_high_s1, {LOW_WIDTH{1'b0}}} + {{HIGH_WIDTH{1'b0}}, prod_low_s1};
+    low_s2      <= {part_lh_s1, {M_LOW{1'b0}}} + {{M_HIGH{1'b0}}, part_ll_s1};
+    high_s2     <= {part_hh_s1, {M_LOW{1'b0}}} + {{M_HIGH{1'b0}}, part_hl_s1};
     exponent_s2 <= exponent_s1;
     sign_s2     <= sign_s1;
   end
 
   // ==========================================================================
-  // Stage 3: shift to one bit below the rounding point
+  // Stage 3: product
   // ==========================================================================
-  // rnd(P, 20 - E) is floor((floor(P / 2^(19 - E)) + 1) / 2), so the shift
-  // comes first and the rounding add is a plain increment.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PRODUCT_WIDTH-1:0] shifted = product_s2 >> (SHIFT_BASE - exponent_s2);
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  reg [SHIFTED_WIDTH-1:0] shifted_s3;
+  reg [PRODUCT_WIDTH-1:0] product_s3;
+  reg [E_WIDTH-1:0] exponent_s3;
   reg sign_s3;
 
   always @(posedge clk) begin
-    shifted_s3 <= shifted[SHIFTED_WIDTH-1:0];
-    sign_s3    <= sign_s2;
+    product_s3  <= {high_s2, {G_LOW{1'b0}}} + {{G_HIGH{1'b0}}, low_s2};
+    exponent_s3 <= exponent_s2;
+    sign_s3     <= sign_s2;
   end
 
   // ==========================================================================
-  // Stage 4: rounding
+  // Stage 4: shift to one bit below the rounding point
   // ==========================================================================
+  // rnd(P, 20 - E) is floor((floor(P / 2^(19 - E)) + 1) / 2), so the shift
+  // comes first. The rounded value exceeds 2^23 - 1 exactly when the shifted
+  // value is 2^24 - 1 or more.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [SHIFTED_WIDTH:0] rounded = {1'b0, shifted_s3} + 1'b1;
+  wire [PRODUCT_WIDTH-1:0] shifted = product_s3 >> (SHIFT_BASE - exponent_s3);
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [SHIFTED_WIDTH-1:0] value_s4;
+  reg [KEEP_WIDTH-1:0] shifted_s4;
+  reg saturate_s4;
   reg sign_s4;
 
   always @(posedge clk) begin
-    value_s4 <= rounded[SHIFTED_WIDTH:1];
-    sign_s4  <= sign_s3;
+    shifted_s4  <= shifted[KEEP_WIDTH-1:0];
+    saturate_s4 <= (|shifted[SHIFTED_WIDTH-1:KEEP_WIDTH]) | (&shifted[KEEP_WIDTH-1:0]);
+    sign_s4     <= sign_s3;
   end
 
   // ==========================================================================
-  // Stage 5: saturation, sign and start mask
+  // Stage 5: rounding, sign, saturation and start mask
   // ==========================================================================
-  wire [MAG_WIDTH-1:0] limited = (value_s4 > MAG_MAX) ? MAG_MAX[MAG_WIDTH-1:0] :
-                                                        value_s4[MAG_WIDTH-1:0];
-  wire [HCE_NOISE_WIDTH-1:0] signed_value = sign_s4 ? -{1'b0, limited} : {1'b0, limited};
+  // The negative value -floor((x + 1) / 2) equals floor(-x / 2), so both
+  // signs round with one increment of x or of its complement.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [KEEP_WIDTH:0] rounded = ({1'b0, shifted_s4} ^ {(KEEP_WIDTH + 1) {sign_s4}}) + 1'b1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [HCE_NOISE_WIDTH-1:0] limited = sign_s4 ? -MAG_MAX : MAG_MAX;
+  wire [HCE_NOISE_WIDTH-1:0] signed_value = saturate_s4 ? limited : rounded[KEEP_WIDTH:1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) noise <= {HCE_NOISE_WIDTH{1'b0}};

@@ -109,9 +109,9 @@ module tb_noise;
   // ==========================================================================
   // Directed checks of the step and transform units
   // ==========================================================================
-  // Results of probability 2^-31 and below (a fold carry, a sum equal to the
-  // modulus, U = 0) never occur in the random run, so these two units are
-  // also driven directly.
+  // Results of probability 2^-31 and below (an MRG sum equal to the modulus,
+  // U = 0) never occur in the random run, so these two units are also driven
+  // directly.
   localparam longint MODULUS = 64'h7FFF_FFFF;
   localparam int UNIT_DEPTH = 8;
   localparam int UNIT_VECTORS = 1200;
@@ -222,12 +222,12 @@ module tb_noise;
         unit_z = z_for(vector);
         z_sent[vector] = unit_z;
       end
-      if (u_mrg_unit.fold_s7[31]) carries++;
-      if (u_mrg_unit.fold_s7 == {1'b0, MODULUS[30:0]}) moduli++;
+      if (u_mrg_unit.sum_s5[31]) carries++;
+      if (u_mrg_unit.wrap_zero_s6) moduli++;
     end
     if (carries == 0 || moduli == 0)
-      $fatal(1, "MRG corners missed: %0d fold carries, %0d at the modulus", carries, moduli);
-    $display("unit checks: %0d MRG sums (%0d fold carries, %0d at the modulus), %0d transforms",
+      $fatal(1, "MRG corners missed: %0d end-around carries, %0d at the modulus", carries, moduli);
+    $display("unit checks: %0d MRG sums (%0d end-around carries, %0d at the modulus), %0d transforms",
              UNIT_VECTORS, carries, moduli, UNIT_VECTORS);
   endtask
 
