@@ -246,10 +246,60 @@ hce_noise serves one output (parameter ``OUTPUT_INDEX``). It takes
 and registers ``noise_i`` and ``noise_q`` (lane k at ``[24k +: 24]``) for
 output clock m at E(m + 35). Each lane of the LCG is a ring of 4 registers
 that leaps 32 values a clock, and each lane of the MRG a ring of 8 registers
-that computes a block of 8 values from the block 8 clocks earlier, so no loop
-holds more than one constant multiply and a short add tree. A restart fills
-the rings from the seed through two serial step engines, which is why a
+that computes a block of 8 values from the block 8 clocks earlier. A restart
+fills the rings from the seed through two serial step engines, which is why a
 reseed takes effect about 495 clocks after it is written.
+
+No stage holds a whole multiply. A constant product in a ring is formed as
+the sum of shifted copies of the state, one for each non-zero digit of the
+multiplier in non-adjacent form (21 for the LCG leap, about 10 for each MRG
+leap coefficient). Modulo 2^31 - 1 a shift is a rotation and a digit of -1 a
+complement, so the MRG terms are reduced in carry-save form with the carry
+out of bit 30 wrapped to bit 0, and only the last pair is added. Modulo 2^64
+the carry out of bit 63 is dropped and each complemented term is corrected by
+a constant. The transform forms r tt as C1 tt + h tt, which equals the
+specification's (C1 + h) tt exactly, so C1 tt is taken beside C2 tt and the
+add of C1 and h is never made. Each MRG lane keeps its own copy of the five
+history values and each scale lane its own copy of the level.
+
+The stages of one lane are listed in the following table. The step engines
+of the restart use the same step modules.
+
+===========  =====  ============================================================
+Module       Stage  Contents
+===========  =====  ============================================================
+MRG step     1      copy of the five history values
+             2      rotated terms, carry-save reduction to 6 vectors
+             3      carry-save reduction to 2 vectors
+             4      add of bits 15 to 0
+             5      add of bits 30 to 16 with the low carry
+             6      end-around carry into bits 15 to 0, test for the modulus
+             7      end-around carry into bits 30 to 16, canonical residue
+             8      ring value or loaded value
+LCG step     1      shifted terms and constant, carry-save reduction to 2
+             2      add of bits 21 to 0
+             3      add of bits 42 to 22
+             4      add of bits 63 to 43, ring value or loaded value
+Transform    1      Z = X + Y 2^32, carry select on 16-bit halves
+             2      leading zeros of U, bits below the leading one
+             3      table entry
+             4      C2 tt and C1 tt, each as two parts split at tt bit 8
+             5      h and C1 tt
+             6      h tt as two parts, C0 2^14 + C1 tt from bit 14 up
+             7      h tt, carry out of the bits below 2^14
+             8      y and G
+Scale        0      copy of NOISE_LEVEL
+             1      four 10 x 8 parts of G M
+             2      products of G bits 9 to 0 and 19 to 10
+             3      G M
+             4      shift by 19 - E, saturation test
+             5      rounding, sign, saturation and start mask
+===========  =====  ============================================================
+
+The MRG and LCG loops are exactly 8 and 4 stages deep, because the leap
+constants of ``rtl/include/hce_noise_table.vh`` are made for those depths.
+A level sampled into the scale at E(x) applies to the noise registered at
+E(x + 5).
 
 hce_ram_1r1w
 ------------
