@@ -22,12 +22,9 @@ module hce_noise_scale (
   localparam M_WIDTH       = 16;
   localparam E_WIDTH       = 4;
   localparam LEVEL_WIDTH   = M_WIDTH + E_WIDTH;
-  localparam G_LOW         = G_WIDTH / 2;
-  localparam G_HIGH        = G_WIDTH - G_LOW;
-  localparam M_LOW         = M_WIDTH / 2;
-  localparam M_HIGH        = M_WIDTH - M_LOW;
-  localparam HALF_WIDTH    = G_HIGH + M_WIDTH;
   localparam PRODUCT_WIDTH = G_WIDTH + M_WIDTH;
+  localparam LOW_WIDTH     = PRODUCT_WIDTH / 2;
+  localparam HIGH_WIDTH    = PRODUCT_WIDTH - LOW_WIDTH;
   localparam SHIFT_BASE    = 19;   // 20 - E for E = 0, one bit kept for rounding
   localparam SHIFT_MIN     = SHIFT_BASE - 15;
   localparam SHIFTED_WIDTH = PRODUCT_WIDTH - SHIFT_MIN;
@@ -56,53 +53,69 @@ module hce_noise_scale (
   end
 
   // ==========================================================================
-  // Stage 1: 10 x 8 partial products of G M
+  // Stage 1: carry-save product G M
   // ==========================================================================
-  wire [G_LOW-1:0] g_low = magnitude[G_LOW-1:0];
-  wire [G_HIGH-1:0] g_high = magnitude[G_WIDTH-1:G_LOW];
-  wire [M_LOW-1:0] m_low = level_q[M_LOW-1:0];
-  wire [M_HIGH-1:0] m_high = level_q[M_WIDTH-1:M_LOW];
+  // One row of G for each mantissa bit, reduced to a sum and a carry word.
+  // The product is below 2^36, so no carry is lost at the top.
+  wire [M_WIDTH*PRODUCT_WIDTH-1:0] rows;
+  wire [2*PRODUCT_WIDTH-1:0] pair;
 
-  reg [G_LOW+M_LOW-1:0] part_ll_s1;
-  reg [G_LOW+M_HIGH-1:0] part_lh_s1;
-  reg [G_HIGH+M_LOW-1:0] part_hl_s1;
-  reg [G_HIGH+M_HIGH-1:0] part_hh_s1;
+  genvar row;
+  generate
+    for (row = 0; row < M_WIDTH; row = row + 1) begin : g_row
+      assign rows[row*PRODUCT_WIDTH+:PRODUCT_WIDTH] = {
+        {M_WIDTH{1'b0}}, magnitude & {G_WIDTH{level_q[row]}}
+      } << row;
+    end
+  endgenerate
+
+  hce_noise_csa #(
+      .WIDTH     (PRODUCT_WIDTH),
+      .INPUTS    (M_WIDTH),
+      .OUTPUTS   (2),
+      .END_AROUND(0)
+  ) u_csa (
+      .terms(rows),
+      .sums (pair)
+  );
+
+  reg [2*PRODUCT_WIDTH-1:0] pair_s1;
   reg [E_WIDTH-1:0] exponent_s1;
   reg sign_s1;
 
   always @(posedge clk) begin
-    part_ll_s1  <= g_low * m_low;
-    part_lh_s1  <= g_low * m_high;
-    part_hl_s1  <= g_high * m_low;
-    part_hh_s1  <= g_high * m_high;
+    pair_s1     <= pair;
     exponent_s1 <= level_q[M_WIDTH+:E_WIDTH];
     sign_s1     <= sign;
   end
 
   // ==========================================================================
-  // Stage 2: products of the two halves of G
+  // Stages 2 and 3: sum of the pair, low half first
   // ==========================================================================
-  reg [G_LOW+M_WIDTH-1:0] low_s2;
-  reg [HALF_WIDTH-1:0] high_s2;
+  wire [PRODUCT_WIDTH-1:0] pair_a = pair_s1[0+:PRODUCT_WIDTH];
+  wire [PRODUCT_WIDTH-1:0] pair_b = pair_s1[PRODUCT_WIDTH+:PRODUCT_WIDTH];
+
+  reg [LOW_WIDTH:0] low_s2;
+  reg [HIGH_WIDTH-1:0] high_a_s2;
+  reg [HIGH_WIDTH-1:0] high_b_s2;
   reg [E_WIDTH-1:0] exponent_s2;
   reg sign_s2;
 
   always @(posedge clk) begin
-    low_s2      <= {part_lh_s1, {M_LOW{1'b0}}} + {{M_HIGH{1'b0}}, part_ll_s1};
-    high_s2     <= {part_hh_s1, {M_LOW{1'b0}}} + {{M_HIGH{1'b0}}, part_hl_s1};
+    low_s2      <= {1'b0, pair_a[LOW_WIDTH-1:0]} + {1'b0, pair_b[LOW_WIDTH-1:0]};
+    high_a_s2   <= pair_a[PRODUCT_WIDTH-1:LOW_WIDTH];
+    high_b_s2   <= pair_b[PRODUCT_WIDTH-1:LOW_WIDTH];
     exponent_s2 <= exponent_s1;
     sign_s2     <= sign_s1;
   end
 
-  // ==========================================================================
-  // Stage 3: product
-  // ==========================================================================
   reg [PRODUCT_WIDTH-1:0] product_s3;
   reg [E_WIDTH-1:0] exponent_s3;
   reg sign_s3;
 
   always @(posedge clk) begin
-    product_s3  <= {high_s2, {G_LOW{1'b0}}} + {{G_HIGH{1'b0}}, low_s2};
+    product_s3  <= {high_a_s2 + high_b_s2 + {{(HIGH_WIDTH - 1) {1'b0}}, low_s2[LOW_WIDTH]},
+                    low_s2[LOW_WIDTH-1:0]};
     exponent_s3 <= exponent_s2;
     sign_s3     <= sign_s2;
   end
