@@ -289,9 +289,9 @@ Transform    1      Z = X + Y 2^32, carry select on 16-bit halves
              7      h tt, carry out of the bits below 2^14
              8      y and G
 Scale        0      copy of NOISE_LEVEL
-             1      four 10 x 8 parts of G M
-             2      products of G bits 9 to 0 and 19 to 10
-             3      G M
+             1      G M as 16 rows, carry-save reduction to 2
+             2      add of bits 17 to 0
+             3      add of bits 35 to 18 with the low carry
              4      shift by 19 - E, saturation test
              5      rounding, sign, saturation and start mask
 ===========  =====  ============================================================

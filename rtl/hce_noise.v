@@ -78,7 +78,7 @@ module hce_noise #(
   // Start mask
   // ==========================================================================
   // Each scale lane registers its own copy of the level, to avoid one level
-  // register driving all sixteen multipliers.
+  // register driving all sixteen lanes.
   reg [MASK_DEPTH-1:0] valid_q;
 
   always @(posedge clk or negedge rst_n) begin

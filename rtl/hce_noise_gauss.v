@@ -179,6 +179,9 @@ module hce_noise_gauss (
   wire signed [PART:0] tt5_low = {1'b0, tt_s5[PART-1:0]};
   wire signed [PART:0] tt5_high = {1'b0, tt_s5[TT_WIDTH-1:PART]};
 
+  wire [Y_WIDTH-1:0] base_high = {{(Y_WIDTH - C0_WIDTH) {1'b0}}, c0_s5} +
+      {{(Y_WIDTH - Q_WIDTH + FLOOR) {c1_tt_s5[Q_WIDTH-1]}}, c1_tt_s5[Q_WIDTH-1:FLOOR]};
+
   reg signed [H_KEEP+PART:0] h_low_s6;
   reg signed [H_KEEP+PART:0] h_high_s6;
   reg [Y_WIDTH-1:0] base_high_s6;
@@ -188,8 +191,7 @@ module hce_noise_gauss (
   always @(posedge clk) begin
     h_low_s6     <= h_s5 * tt5_low;
     h_high_s6    <= h_s5 * tt5_high;
-    base_high_s6 <= {{(Y_WIDTH - C0_WIDTH) {1'b0}}, c0_s5} +
-                    {{(Y_WIDTH - Q_WIDTH + FLOOR) {c1_tt_s5[Q_WIDTH-1]}}, c1_tt_s5[Q_WIDTH-1:FLOOR]};
+    base_high_s6 <= base_high;
     base_low_s6  <= c1_tt_s5[FLOOR-1:0];
     sign_s6      <= sign_s5;
   end

@@ -138,6 +138,9 @@ module hce_noise_lcg_step #(
     upper_b_s2 <= pair_b[WIDTH-1:LOW];
   end
 
+  wire [MID:0] mid_sum = {1'b0, upper_a_s2[MID-1:0]} + {1'b0, upper_b_s2[MID-1:0]} +
+      {{MID{1'b0}}, low_s2[LOW]};
+
   reg [LOW-1:0] low_s3;
   reg [MID:0] mid_s3;
   reg [HIGH-1:0] high_a_s3;
@@ -145,8 +148,7 @@ module hce_noise_lcg_step #(
 
   always @(posedge clk) begin
     low_s3    <= low_s2[LOW-1:0];
-    mid_s3    <= {1'b0, upper_a_s2[MID-1:0]} + {1'b0, upper_b_s2[MID-1:0]} +
-                 {{MID{1'b0}}, low_s2[LOW]};
+    mid_s3    <= mid_sum;
     high_a_s3 <= upper_a_s2[WIDTH-LOW-1:MID];
     high_b_s3 <= upper_b_s2[WIDTH-LOW-1:MID];
   end

@@ -88,7 +88,7 @@ module hce_noise_mrg_step #(
     begin
       digits_before = 0;
       for (tap_index = 0; tap_index < tap_limit; tap_index = tap_index + 1) begin
-        coefficient   = coefficients[tap_index*WIDTH+:WIDTH];
+        coefficient = coefficients[tap_index*WIDTH+:WIDTH];
         digits_before = digits_before + ones_below(naf_plus(coefficient), DIGITS) +
             ones_below(naf_minus(coefficient), DIGITS);
       end
@@ -125,7 +125,7 @@ module hce_noise_mrg_step #(
       localparam FIRST = digits_before(COEF, tap);
 
       // Only the rotations of this coefficient's digits are read
-      wire [WIDTH-1:0] x = history_s1[tap*WIDTH+:WIDTH];
+      wire [  WIDTH-1:0] x = history_s1[tap*WIDTH+:WIDTH];
       /* verilator lint_off UNUSEDSIGNAL */
       wire [2*WIDTH-1:0] doubled = {x, x};
       /* verilator lint_on UNUSEDSIGNAL */
@@ -186,13 +186,19 @@ module hce_noise_mrg_step #(
   reg [HALF:0] low_s4;
   reg [HIGH-1:0] high_a_s4;
   reg [HIGH-1:0] high_b_s4;
-  reg [WIDTH:0] sum_s5;
 
   always @(posedge clk) begin
     low_s4    <= {1'b0, pair_a[HALF-1:0]} + {1'b0, pair_b[HALF-1:0]};
     high_a_s4 <= pair_a[WIDTH-1:HALF];
     high_b_s4 <= pair_b[WIDTH-1:HALF];
-    sum_s5    <= {{1'b0, high_a_s4} + {1'b0, high_b_s4} + {{HIGH{1'b0}}, low_s4[HALF]}, low_s4[HALF-1:0]};
+  end
+
+  wire [ HIGH:0] high_sum = {1'b0, high_a_s4} + {1'b0, high_b_s4} + {{HIGH{1'b0}}, low_s4[HALF]};
+
+  reg  [WIDTH:0] sum_s5;
+
+  always @(posedge clk) begin
+    sum_s5 <= {high_sum, low_s4[HALF-1:0]};
   end
 
   // ==========================================================================
@@ -204,14 +210,19 @@ module hce_noise_mrg_step #(
   reg [HALF:0] wrap_low_s6;
   reg [HIGH-1:0] wrap_high_s6;
   reg wrap_zero_s6;
-  reg [WIDTH-1:0] residue_s7;
 
   always @(posedge clk) begin
     wrap_low_s6  <= {1'b0, sum_s5[HALF-1:0]} + {{HALF{1'b0}}, sum_s5[WIDTH]};
     wrap_high_s6 <= sum_s5[WIDTH-1:HALF];
     wrap_zero_s6 <= (&sum_s5[WIDTH-1:1]) & (sum_s5[0] ^ sum_s5[WIDTH]);
-    residue_s7   <= wrap_zero_s6 ? {WIDTH{1'b0}} :
-                    {wrap_high_s6 + {{(HIGH - 1) {1'b0}}, wrap_low_s6[HALF]}, wrap_low_s6[HALF-1:0]};
+  end
+
+  wire [ HIGH-1:0] wrap_high = wrap_high_s6 + {{(HIGH - 1) {1'b0}}, wrap_low_s6[HALF]};
+
+  reg  [WIDTH-1:0] residue_s7;
+
+  always @(posedge clk) begin
+    residue_s7 <= wrap_zero_s6 ? {WIDTH{1'b0}} : {wrap_high, wrap_low_s6[HALF-1:0]};
   end
 
   // ==========================================================================

@@ -109,13 +109,15 @@ module hce_noise_scale (
     sign_s2     <= sign_s1;
   end
 
+  wire [HIGH_WIDTH-1:0] high_sum = high_a_s2 + high_b_s2 +
+      {{(HIGH_WIDTH - 1) {1'b0}}, low_s2[LOW_WIDTH]};
+
   reg [PRODUCT_WIDTH-1:0] product_s3;
   reg [E_WIDTH-1:0] exponent_s3;
   reg sign_s3;
 
   always @(posedge clk) begin
-    product_s3  <= {high_a_s2 + high_b_s2 + {{(HIGH_WIDTH - 1) {1'b0}}, low_s2[LOW_WIDTH]},
-                    low_s2[LOW_WIDTH-1:0]};
+    product_s3  <= {high_sum, low_s2[LOW_WIDTH-1:0]};
     exponent_s3 <= exponent_s2;
     sign_s3     <= sign_s2;
   end
