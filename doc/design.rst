@@ -250,17 +250,17 @@ that computes a block of 8 values from the block 8 clocks earlier. A restart
 fills the rings from the seed through two serial step engines, which is why a
 reseed takes effect about 495 clocks after it is written.
 
-No stage holds a whole multiply. A constant product in a ring is formed as
-the sum of shifted copies of the state, one for each non-zero digit of the
-multiplier in non-adjacent form (21 for the LCG leap, about 10 for each MRG
-leap coefficient). Modulo 2^31 - 1 a shift is a rotation and a digit of -1 a
-complement, so the MRG terms are reduced in carry-save form with the carry
-out of bit 30 wrapped to bit 0, and only the last pair is added. Modulo 2^64
-the carry out of bit 63 is dropped and each complemented term is corrected by
-a constant. The transform forms r tt as C1 tt + h tt, which equals the
-specification's (C1 + h) tt exactly, so C1 tt is taken beside C2 tt and the
-add of C1 and h is never made. Each MRG lane keeps its own copy of the five
-history values and each scale lane its own copy of the level.
+No stage holds a whole multiply. A constant product in a ring is formed as the
+sum of shifted copies of the state, one for each non-zero digit of the
+multiplier in non-adjacent form (21 for the LCG leap, and 51 to 57 for the
+five coefficients of an MRG lane). Modulo 2^31 - 1 a shift is a rotation and a
+digit of -1 a complement, so the MRG terms are reduced in carry-save form with
+the carry out of bit 30 wrapped to bit 0, and only the last pair is added.
+Modulo 2^64 the carry out of bit 63 is dropped and each complemented term is
+corrected by a constant. The transform forms r tt as C1 tt + h tt, which
+equals the specification's (C1 + h) tt exactly, so C1 tt is taken beside C2 tt
+and the add of C1 and h is never made. Each MRG lane keeps its own copy of the
+five history values and each scale lane its own copy of the level.
 
 The stages of one lane are listed in the following table. The step engines
 of the restart use the same step modules.
@@ -300,6 +300,19 @@ The MRG and LCG loops are exactly 8 and 4 stages deep, because the leap
 constants of ``rtl/include/hce_noise_table.vh`` are made for those depths.
 A level sampled into the scale at E(x) applies to the noise registered at
 E(x + 5).
+
+The unit synthesized alone at the ASAP7 slow corner (``make synth`` with
+``SYNTH_TOP=hce_noise`` and ``syn/hce_unit.sdc``) meets the 2,222 ps clock.
+The results are listed in the following table.
+
+=====================================  ===========
+Figure                                 Value
+=====================================  ===========
+Worst slack, timing report             +53 ps
+Worst slack, layout estimate           +68 ps
+Cells                                  105,637
+Registers                              17,727
+=====================================  ===========
 
 hce_ram_1r1w
 ------------
