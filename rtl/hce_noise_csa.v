@@ -20,6 +20,9 @@ module hce_noise_csa #(
   input wire [INPUTS*WIDTH-1:0] terms;
   output wire [OUTPUTS*WIDTH-1:0] sums;
 
+  // Constant functions, run during elaboration only, so they are left out
+  // of coverage
+  /* verilator coverage_off */
   // Vectors left after a number of 3:2 levels
   function integer count_after;
     input integer count;
@@ -45,6 +48,7 @@ module hce_noise_csa #(
       end
     end
   endfunction
+  /* verilator coverage_on */
 
   // ==========================================================================
   // Levels of full adders

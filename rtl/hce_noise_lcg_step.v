@@ -29,6 +29,9 @@ module hce_noise_lcg_step #(
   input wire [WIDTH-1:0] load_value;
   output reg [WIDTH-1:0] state;
 
+  // Constant functions, run during elaboration only, so they are left out
+  // of coverage
+  /* verilator coverage_off */
   // Non-adjacent form of the multiplier, with digits of -1 in the minus mask.
   // A digit at 2^64 vanishes modulo 2^64.
   function [WIDTH-1:0] naf_plus;
@@ -80,6 +83,7 @@ module hce_noise_lcg_step #(
       end
     end
   endfunction
+  /* verilator coverage_on */
 
   // ==========================================================================
   // Stage 1: shifted terms to a carry-save pair

@@ -28,6 +28,9 @@ module hce_noise_mrg_step #(
   input wire [TAPS*WIDTH-1:0] history;
   output reg [WIDTH-1:0] value;
 
+  // Constant functions, run during elaboration only, so they are left out
+  // of coverage
+  /* verilator coverage_off */
   // Non-adjacent form of a coefficient, with digits of -1 in the minus mask
   function [DIGITS-1:0] naf_plus;
     input [WIDTH-1:0] coefficient;
@@ -94,6 +97,7 @@ module hce_noise_mrg_step #(
       end
     end
   endfunction
+  /* verilator coverage_on */
 
   // ==========================================================================
   // Stage 1: history copy
