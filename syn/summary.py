@@ -147,7 +147,7 @@ def format_slack(value):
 # ----------------------------------------------------------------------------
 # Summary
 # ----------------------------------------------------------------------------
-def summarize(folder, top):
+def summarize(folder, top, flat):
     results = read_results(folder)
     period, estimate_slack, relaxed = read_clock_estimate(folder)
     units = read_units(folder)
@@ -159,7 +159,7 @@ def summarize(folder, top):
     families = {}
     for end, slack, start in endpoints:
         unit = unit_of(end, start, top)
-        if unit == top and "/" in end and "." in end.split("/")[0]:
+        if not flat and unit == top and "/" in end and "." in end.split("/")[0]:
             raise ReportError(f"{end} lies in a unit that was flattened into the top; "
                               "keep its module as a unit")
         if unit not in unit_worst:
@@ -234,10 +234,12 @@ def summarize(folder, top):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--top", required=True)
+    parser.add_argument("--flat", action="store_true",
+                        help="no unit was kept, so every endpoint belongs to the top")
     parser.add_argument("folder", type=Path)
     arguments = parser.parse_args()
     try:
-        text = summarize(arguments.folder, arguments.top)
+        text = summarize(arguments.folder, arguments.top, arguments.flat)
     except ReportError as error:
         print(f"summary: {error}", file=sys.stderr)
         return 1
