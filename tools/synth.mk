@@ -10,7 +10,7 @@ SYNTH_TOP      ?= $($(SYNTH_BUILD)_TOP)
 SYNTH_F        ?= $($(SYNTH_BUILD)_F)
 SYNTH_DIR       = $(BUILD)/synth/$(SYNTH_TOP)
 SYNTH_SDC      ?= syn/hce_top.sdc
-SYNTH_RESET    := rst_n
+SYNTH_RESET    ?= rst_n
 SYNTH_THREADS  ?= $(JOBS)
 SYNTH_FAMILIES ?= 200
 
@@ -78,4 +78,4 @@ synth:
 	if grep -q '\[FLOW-042\]' $(SYNTH_LOG); then relaxed=yes; else relaxed=no; fi; \
 	printf 'period %s\nslack %s\nrelaxed %s\n' $$period $$slack $$relaxed \
 	  > $(SYNTH_DIR)/clock_estimate.txt
-	python3 syn/summary.py --top $(SYNTH_TOP) $(SYNTH_DIR)
+	python3 syn/summary.py --top $(SYNTH_TOP) $(if $(strip $(SYNTH_UNITS)),,--flat) $(SYNTH_DIR)
