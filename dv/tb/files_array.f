@@ -10,7 +10,9 @@ dv/tb/hce_duplex_if.sv
 dv/tb/hce_tb_pkg.sv
 dv/tb/hce_tests_path.sv
 dv/tb/hce_tests_host.sv
+dv/tb/hce_tests_noise.sv
 dv/tb/hce_tests_array.sv
+dv/tb/hce_tests_array_noise.sv
 dv/tb/tb_array.sv
 
 dv/checkers/hce_delay_mem_checker.sv

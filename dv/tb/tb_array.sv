@@ -10,6 +10,7 @@ module tb_array;
   import hce_tests_path_pkg::*;
   import hce_tests_host_pkg::*;
   import hce_tests_array_pkg::*;
+  import hce_tests_array_noise_pkg::*;
 
   // --------------------------------------------------------------------------
   // Clock, 450 MHz
@@ -68,6 +69,8 @@ module tb_array;
   function automatic hce_test_base make_test(string name, hce_env env);
       hce_test_base test;
       test = hce_make_array_test(name, env);
+      if (test == null)
+        test = hce_make_array_noise_test(name, env);
       if (test == null)
         test = hce_make_path_test(name, env);
       if (test == null)
