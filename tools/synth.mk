@@ -14,6 +14,9 @@ SYNTH_RESET    ?= rst_n
 SYNTH_THREADS  ?= $(JOBS)
 SYNTH_FAMILIES ?= 200
 
+# Timing-driven effort: the default effort builds wide adds as ripple chains
+SYNTH_EFFORT   ?= high
+
 # Top-level units, each kept whole for per-unit counts and slack
 SYNTH_UNITS    ?= hce_reset_sync hce_regs hce_seq hce_tap_ctrl hce_delay_mem hce_noise \
                   hce_farrow_bank hce_combiner
@@ -55,7 +58,7 @@ synth:
 	mkdir -p $(SYNTH_DIR)
 	TMPDIR=/tmp gatesyn tools/synth.tcl \
 	  -top $(SYNTH_TOP) -files $(SYNTH_F) -sdc $(SYNTH_SDC) -out $(SYNTH_DIR) \
-	  -reset $(SYNTH_RESET) -threads $(SYNTH_THREADS) -units "$(SYNTH_UNITS)" \
+	  -reset $(SYNTH_RESET) -effort $(SYNTH_EFFORT) -threads $(SYNTH_THREADS) -units "$(SYNTH_UNITS)" \
 	  -libs "$(ASAP7_LIBS) $(SYNTH_MACRO_LIBS)" \
 	  -tech_lef $(ASAP7_TECH_LEF) -lefs "$(ASAP7_CELL_LEF) $(SYNTH_MACRO_LEFS)" \
 	  -dont_use "$(ASAP7_DONT_USE)" \
