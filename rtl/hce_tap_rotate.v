@@ -6,8 +6,8 @@ module hce_tap_rotate (
     clk,
     phase_s25,
     poffset_s25,
-    gain_i_s29,
-    gain_q_s29,
+    gain_i_s27,
+    gain_q_s27,
     enable_s30,
     coef_s31
 );
@@ -21,21 +21,37 @@ module hce_tap_rotate (
   localparam INDEX_WIDTH = AB - 2;
   localparam ROUND_SHIFT = ANGLE_WIDTH - AB;
   localparam VW = HCE_TRIG_WIDTH - 1;
-  localparam TW = HCE_TRIG_WIDTH;
   localparam GW = HCE_GAIN_WIDTH;
   localparam CW = HCE_COEF_WIDTH;
-  localparam PRODUCT_WIDTH = GW + TW;
-  localparam SUM_WIDTH = PRODUCT_WIDTH + 1;
+  localparam SW = GW + 1;
+  localparam LOW_WIDTH = 9;
+  localparam HIGH_WIDTH = VW - LOW_WIDTH;
+  localparam LOW_PART = SW + LOW_WIDTH + 1;
+  localparam HIGH_PART = SW + HIGH_WIDTH + 1;
+  localparam LOW_SUM = LOW_PART + 1;
+  localparam HIGH_SUM = HIGH_PART + 1;
+  localparam SUM_WIDTH = HIGH_SUM + LOW_WIDTH;
   localparam COEF_SHIFT = 16;
   localparam [ANGLE_WIDTH-1:0] ANGLE_ROUND = 1 << (ROUND_SHIFT - 1);
 
   input wire clk;
   input wire [ANGLE_WIDTH-1:0] phase_s25;
   input wire [ANGLE_WIDTH-1:0] poffset_s25;
-  input wire [GW-1:0] gain_i_s29;
-  input wire [GW-1:0] gain_q_s29;
+  input wire [GW-1:0] gain_i_s27;
+  input wire [GW-1:0] gain_q_s27;
   input wire enable_s30;
   output reg [2*CW-1:0] coef_s31;
+
+  // Gain with a quadrant sign, one bit wider so that -(-1.0) fits
+  function signed [SW-1:0] signed_gain;
+    input [GW-1:0] gain;
+    input negate;
+    reg signed [SW-1:0] wide;
+    begin
+      wide = {gain[GW-1], gain};
+      signed_gain = negate ? -wide : wide;
+    end
+  endfunction
 
   // ==========================================================================
   // Angle rounded to 12 bits, registered at E(m + 26)
@@ -69,14 +85,18 @@ module hce_tap_rotate (
   end
 
   // ==========================================================================
-  // Table values, registered at E(m + 28)
+  // Magnitudes and signed gains, registered at E(m + 28)
   // ==========================================================================
+  // The table gives unsigned magnitudes. The quadrant signs go onto the
+  // gains here, so that the products need no negation after them.
   wire [VW-1:0] lower;
   wire [VW-1:0] upper;
-  reg  [VW-1:0] lower_s28;
-  reg  [VW-1:0] upper_s28;
-  reg  [   1:0] quadrant_s28;
-  reg           fold_s28;
+  reg [VW-1:0] cos_mag_s28;
+  reg [VW-1:0] sin_mag_s28;
+  reg signed [SW-1:0] gain_ic_s28;
+  reg signed [SW-1:0] gain_qs_s28;
+  reg signed [SW-1:0] gain_is_s28;
+  reg signed [SW-1:0] gain_qc_s28;
 
   hce_tap_trig u_trig (
       .index(index_s27),
@@ -84,71 +104,79 @@ module hce_tap_rotate (
       .upper(upper)
   );
 
+  wire swap = quadrant_s27[0] ^ fold_s27;
+  wire cos_neg = quadrant_s27[1] ^ quadrant_s27[0];
+  wire sin_neg = quadrant_s27[1];
+
   always @(posedge clk) begin
-    lower_s28    <= lower;
-    upper_s28    <= upper;
-    quadrant_s28 <= quadrant_s27;
-    fold_s28     <= fold_s27;
+    cos_mag_s28 <= swap ? lower : upper;
+    sin_mag_s28 <= swap ? upper : lower;
+    gain_ic_s28 <= signed_gain(gain_i_s27, cos_neg);
+    gain_qs_s28 <= signed_gain(gain_q_s27, sin_neg);
+    gain_is_s28 <= signed_gain(gain_i_s27, sin_neg);
+    gain_qc_s28 <= signed_gain(gain_q_s27, cos_neg);
   end
 
   // ==========================================================================
-  // Cosine and sine magnitudes and signs, registered at E(m + 29)
+  // Partial products, registered at E(m + 29)
   // ==========================================================================
-  // The products below take the unsigned magnitudes, and the quadrant signs
-  // are applied in the rounding stage, which has time to spare.
-  reg  [VW-1:0] cos_mag_s29;
-  reg  [VW-1:0] sin_mag_s29;
-  reg           cos_neg_s29;
-  reg           sin_neg_s29;
+  // Each product is taken as two parts, split at magnitude bit 9.
+  wire signed [LOW_WIDTH:0] cos_low = {1'b0, cos_mag_s28[LOW_WIDTH-1:0]};
+  wire signed [LOW_WIDTH:0] sin_low = {1'b0, sin_mag_s28[LOW_WIDTH-1:0]};
+  wire signed [HIGH_WIDTH:0] cos_high = {1'b0, cos_mag_s28[VW-1:LOW_WIDTH]};
+  wire signed [HIGH_WIDTH:0] sin_high = {1'b0, sin_mag_s28[VW-1:LOW_WIDTH]};
 
-  wire          swap = quadrant_s28[0] ^ fold_s28;
+  reg signed [LOW_PART-1:0] ic_low_s29;
+  reg signed [LOW_PART-1:0] qs_low_s29;
+  reg signed [LOW_PART-1:0] is_low_s29;
+  reg signed [LOW_PART-1:0] qc_low_s29;
+  reg signed [HIGH_PART-1:0] ic_high_s29;
+  reg signed [HIGH_PART-1:0] qs_high_s29;
+  reg signed [HIGH_PART-1:0] is_high_s29;
+  reg signed [HIGH_PART-1:0] qc_high_s29;
 
   always @(posedge clk) begin
-    cos_mag_s29 <= swap ? lower_s28 : upper_s28;
-    sin_mag_s29 <= swap ? upper_s28 : lower_s28;
-    cos_neg_s29 <= quadrant_s28[1] ^ quadrant_s28[0];
-    sin_neg_s29 <= quadrant_s28[1];
+    ic_low_s29  <= gain_ic_s28 * cos_low;
+    qs_low_s29  <= gain_qs_s28 * sin_low;
+    is_low_s29  <= gain_is_s28 * sin_low;
+    qc_low_s29  <= gain_qc_s28 * cos_low;
+    ic_high_s29 <= gain_ic_s28 * cos_high;
+    qs_high_s29 <= gain_qs_s28 * sin_high;
+    is_high_s29 <= gain_is_s28 * sin_high;
+    qc_high_s29 <= gain_qc_s28 * cos_high;
   end
 
   // ==========================================================================
-  // Products, registered at E(m + 30)
+  // Real and imaginary parts by halves, registered at E(m + 30)
   // ==========================================================================
-  wire signed [           GW-1:0] gain_i = gain_i_s29;
-  wire signed [           GW-1:0] gain_q = gain_q_s29;
-  wire signed [             VW:0] cosine = {1'b0, cos_mag_s29};
-  wire signed [             VW:0] sine = {1'b0, sin_mag_s29};
+  localparam signed [LOW_SUM-1:0] HALF_LSB = 1 << (COEF_SHIFT - 1);
 
-  reg signed  [PRODUCT_WIDTH-1:0] ic_s30;
-  reg signed  [PRODUCT_WIDTH-1:0] qs_s30;
-  reg signed  [PRODUCT_WIDTH-1:0] is_s30;
-  reg signed  [PRODUCT_WIDTH-1:0] qc_s30;
-  reg                             cos_neg_s30;
-  reg                             sin_neg_s30;
+  reg signed [LOW_SUM-1:0] low_i_s30;
+  reg signed [LOW_SUM-1:0] low_q_s30;
+  reg signed [HIGH_SUM-1:0] high_i_s30;
+  reg signed [HIGH_SUM-1:0] high_q_s30;
 
   always @(posedge clk) begin
-    ic_s30      <= gain_i * cosine;
-    qs_s30      <= gain_q * sine;
-    is_s30      <= gain_i * sine;
-    qc_s30      <= gain_q * cosine;
-    cos_neg_s30 <= cos_neg_s29;
-    sin_neg_s30 <= sin_neg_s29;
+    low_i_s30  <= ic_low_s29 - qs_low_s29 + HALF_LSB;
+    low_q_s30  <= is_low_s29 + qc_low_s29 + HALF_LSB;
+    high_i_s30 <= ic_high_s29 - qs_high_s29;
+    high_q_s30 <= is_high_s29 + qc_high_s29;
   end
 
   // ==========================================================================
   // Rounded coefficient, registered at E(m + 31)
   // ==========================================================================
-  localparam signed [SUM_WIDTH-1:0] HALF_LSB = 1 << (COEF_SHIFT - 1);
+  localparam LOW_PAD = SUM_WIDTH - LOW_SUM;
+  localparam TOP = COEF_SHIFT + CW;
 
-  wire signed [PRODUCT_WIDTH-1:0] term_ic = cos_neg_s30 ? -ic_s30 : ic_s30;
-  wire signed [PRODUCT_WIDTH-1:0] term_qs = sin_neg_s30 ? -qs_s30 : qs_s30;
-  wire signed [PRODUCT_WIDTH-1:0] term_is = sin_neg_s30 ? -is_s30 : is_s30;
-  wire signed [PRODUCT_WIDTH-1:0] term_qc = cos_neg_s30 ? -qc_s30 : qc_s30;
-  wire signed [SUM_WIDTH-1:0] sum_i = term_ic - term_qs + HALF_LSB;
-  wire signed [SUM_WIDTH-1:0] sum_q = term_is + term_qc + HALF_LSB;
+  wire [SUM_WIDTH-1:0] sum_i = {high_i_s30, {LOW_WIDTH{1'b0}}}
+                               + {{LOW_PAD{low_i_s30[LOW_SUM-1]}}, low_i_s30};
+  wire [SUM_WIDTH-1:0] sum_q = {high_q_s30, {LOW_WIDTH{1'b0}}}
+                               + {{LOW_PAD{low_q_s30[LOW_SUM-1]}}, low_q_s30};
 
-  // The rounded value always fits 18 bits, so the top sum bit is a copy
-  wire unused_sum_bits = &{1'b0, sum_i[SUM_WIDTH-1], sum_i[COEF_SHIFT-1:0],
-                                 sum_q[SUM_WIDTH-1], sum_q[COEF_SHIFT-1:0]};
+  // The rounded value always fits 18 bits, so the bits above it are copies
+  wire unused_sum_bits = &{1'b0, sum_i[SUM_WIDTH-1:TOP], sum_i[COEF_SHIFT-1:0],
+                                 sum_q[SUM_WIDTH-1:TOP], sum_q[COEF_SHIFT-1:0]};
 
   always @(posedge clk) begin
     coef_s31 <= enable_s30 ? {sum_q[COEF_SHIFT+:CW], sum_i[COEF_SHIFT+:CW]} : {(2 * CW) {1'b0}};
