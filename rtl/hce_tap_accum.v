@@ -27,10 +27,13 @@ module hce_tap_accum #(
   `include "hce_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam DW = HCE_DELAY_WIDTH;
   localparam STEP_WIDTH = HCE_RATE_WIDTH + HCE_LANE_BITS;
+  localparam LEAD_WIDTH = STEP_WIDTH + 1;
   localparam FRAC_DROP = HCE_DELAY_FRAC - HCE_MU_WIDTH;
-  localparam POS_WIDTH = HCE_DELAY_WIDTH - FRAC_DROP;
-  localparam [HCE_DELAY_WIDTH-1:0] DELAY_MAX = {HCE_DELAY_WIDTH{1'b1}};
+  localparam POS_WIDTH = DW - FRAC_DROP;
+  localparam OW = OUTPUTS * HCE_OFFSET_WIDTH;
+  localparam [DW-1:0] DELAY_MAX = {DW{1'b1}};
 
   input wire clk;
   input wire rst_n;
@@ -38,7 +41,7 @@ module hce_tap_accum #(
   input wire pend_load_delay;
   input wire pend_load_rate;
   input wire pend_load_offset;
-  input wire [HCE_DELAY_WIDTH-1:0] pend_delay;
+  input wire [DW-1:0] pend_delay;
   input wire [HCE_RATE_WIDTH-1:0] pend_rate;
   input wire [2*HCE_OFFSET_WIDTH-1:0] pend_offsets;
   input wire commit;
@@ -73,177 +76,60 @@ module hce_tap_accum #(
     end
   endfunction
 
+  function [LEAD_WIDTH-1:0] widen;
+    input [STEP_WIDTH-1:0] step;
+    begin
+      widen = {step[STEP_WIDTH-1], step};
+    end
+  endfunction
+
+  // Sum of two steps, its upper half carry selected to halve the carry chain
+  localparam HALF = LEAD_WIDTH / 2;
+
+  function [LEAD_WIDTH-1:0] add_split;
+    input [LEAD_WIDTH-1:0] a;
+    input [LEAD_WIDTH-1:0] b;
+    reg [HALF:0] low;
+    reg [LEAD_WIDTH-HALF-1:0] high0;
+    reg [LEAD_WIDTH-HALF-1:0] high1;
+    begin
+      low       = {1'b0, a[HALF-1:0]} + {1'b0, b[HALF-1:0]};
+      high0     = a[LEAD_WIDTH-1:HALF] + b[LEAD_WIDTH-1:HALF];
+      high1     = a[LEAD_WIDTH-1:HALF] + b[LEAD_WIDTH-1:HALF] + 1'b1;
+      add_split = {low[HALF] ? high1 : high0, low[HALF-1:0]};
+    end
+  endfunction
+
   // ==========================================================================
   // Tap state
   // ==========================================================================
-  reg  [         HCE_DELAY_WIDTH-1:0] delay_q;
-  reg  [          HCE_RATE_WIDTH-1:0] rate_q;
-  reg  [              STEP_WIDTH-1:0] rate3_q;
-  reg  [OUTPUTS*HCE_OFFSET_WIDTH-1:0] offset_q;
-  reg                                 lanes_valid_q;
+  reg  [            DW-1:0] delay_q;
+  reg  [HCE_RATE_WIDTH-1:0] rate_q;
+  reg  [    STEP_WIDTH-1:0] rate3_q;
+  reg  [    LEAD_WIDTH-1:0] rate5_q;
+  reg  [    LEAD_WIDTH-1:0] rate6_q;
+  reg  [    LEAD_WIDTH-1:0] rate7_q;
+  reg  [            OW-1:0] offset_q;
+  reg                       lanes_valid_q;
+
+  wire [    STEP_WIDTH-1:0] rate_x1 = times1(rate_q);
+  wire [    STEP_WIDTH-1:0] rate_x2 = times2(rate_q);
+  wire [    STEP_WIDTH-1:0] rate_x4 = times4(rate_q);
 
   // ==========================================================================
-  // Precompute from the pending record
+  // Pending record, captured while it is valid
   // ==========================================================================
   // The record is stable for eight clocks before the commit pulse, and the
-  // rate only changes at commits, so three register stages settle in time.
-  reg  [          HCE_RATE_WIDTH-1:0] next_rate_q;
-  reg  [              STEP_WIDTH-1:0] next_rate3_q;
-  reg  [              STEP_WIDTH-1:0] commit_step1_q;
-  reg  [              STEP_WIDTH-1:0] commit_step2_q;
-  reg  [              STEP_WIDTH-1:0] commit_step3_q;
+  // rate only changes at commits, so the seven stages below settle in time.
+  reg  [HCE_RATE_WIDTH-1:0] next_rate_q;
+  reg                       load_delay_q;
+  reg  [            DW-1:0] load_value_q;
+  reg                       load_offset_q;
+  reg  [            OW-1:0] offset_load_q;
 
-  wire [              STEP_WIDTH-1:0] rate_x1 = times1(rate_q);
-  wire [              STEP_WIDTH-1:0] rate_x2 = times2(rate_q);
-  wire [              STEP_WIDTH-1:0] rate_x4 = times4(rate_q);
-  wire [              STEP_WIDTH-1:0] next_x1 = times1(next_rate_q);
-  wire [              STEP_WIDTH-1:0] next_x2 = times2(next_rate_q);
-  wire [              STEP_WIDTH-1:0] next_x4 = times4(next_rate_q);
-
-  always @(posedge clk) begin
-    if (pend_valid) begin
-      next_rate_q  <= pend_load_rate ? pend_rate : rate_q;
-      next_rate3_q <= next_x1 + next_x2;
-    end
-  end
-
-  // Advance over a commit clock, j * R + (4 - j) * R', or (4 - j) * R' alone
-  always @(posedge clk) begin
-    if (pend_valid) begin
-      commit_step1_q <= pend_load_delay ? next_rate3_q : rate_x1 + next_rate3_q;
-      commit_step2_q <= pend_load_delay ? next_x2 : rate_x2 + next_x2;
-      commit_step3_q <= pend_load_delay ? next_x1 : rate3_q + next_x1;
-    end
-  end
-
-  // ==========================================================================
-  // Accumulator loop
-  // ==========================================================================
-  reg [STEP_WIDTH-1:0] commit_step;
-  reg [STEP_WIDTH-1:0] restart_step;
-
-  // Step selection by commit lane
-  always @* begin
-    case (commit_lane)
-      2'd0: begin
-        commit_step  = next_x4;
-        restart_step = next_x4;
-      end
-      2'd1: begin
-        commit_step  = commit_step1_q;
-        restart_step = next_rate3_q;
-      end
-      2'd2: begin
-        commit_step  = commit_step2_q;
-        restart_step = next_x2;
-      end
-      default: begin
-        commit_step  = commit_step3_q;
-        restart_step = next_x1;
-      end
-    endcase
-  end
-
-  // Every sum saturates from its own base and step in the same clock, so a
-  // commit that loads a delay near a bound clamps from the new base and not
-  // from the old accumulator. The lane selects among finished sums where it
-  // can, to keep it off the adders.
-  wire [  HCE_DELAY_WIDTH-1:0] run_sum;
-  wire                         run_over;
-  wire                         run_under;
-  wire [  HCE_DELAY_WIDTH-1:0] commit_base = pend_load_delay ? pend_delay : delay_q;
-  wire [  HCE_DELAY_WIDTH-1:0] commit_sum;
-  wire                         commit_over;
-  wire                         commit_under;
-  wire [3*HCE_DELAY_WIDTH-1:0] lead_sums;
-  wire [                  2:0] lead_outs;
-  reg  [  HCE_DELAY_WIDTH-1:0] lead_sum;
-  reg                          lead_out;
-  wire [  HCE_DELAY_WIDTH-1:0] restart_base;
-  wire [  HCE_DELAY_WIDTH-1:0] restart_sum;
-  wire                         unused_restart_over;
-  wire                         unused_restart_under;
-
-  // A base of A + j * R that clamps restarts from the bound it hit. Only a
-  // positive rate reaches the top and only a negative one the bottom.
-  assign restart_base = rate_q[HCE_RATE_WIDTH-1] ? {HCE_DELAY_WIDTH{1'b0}} : DELAY_MAX;
-
-  hce_tap_dsum u_run (
-      .base (delay_q),
-      .step (rate_x4),
-      .sum  (run_sum),
-      .over (run_over),
-      .under(run_under)
-  );
-
-  hce_tap_dsum u_commit (
-      .base (commit_base),
-      .step (commit_step),
-      .sum  (commit_sum),
-      .over (commit_over),
-      .under(commit_under)
-  );
-
-  // A + j * R for the three lanes past lane 0
-  genvar lead;
-  generate
-    for (lead = 1; lead < HCE_LANES; lead = lead + 1) begin : g_lead
-      wire [STEP_WIDTH-1:0] step = (lead == 1) ? rate_x1 : ((lead == 2) ? rate_x2 : rate3_q);
-      wire over;
-      wire under;
-
-      hce_tap_dsum u_lead (
-          .base (delay_q),
-          .step (step),
-          .sum  (lead_sums[(lead-1)*HCE_DELAY_WIDTH+:HCE_DELAY_WIDTH]),
-          .over (over),
-          .under(under)
-      );
-
-      assign lead_outs[lead-1] = over | under;
-    end
-  endgenerate
-
-  always @* begin
-    case (commit_lane)
-      2'd0: begin
-        lead_sum = delay_q;
-        lead_out = 1'b0;
-      end
-      2'd1: begin
-        lead_sum = lead_sums[0+:HCE_DELAY_WIDTH];
-        lead_out = lead_outs[0];
-      end
-      2'd2: begin
-        lead_sum = lead_sums[HCE_DELAY_WIDTH+:HCE_DELAY_WIDTH];
-        lead_out = lead_outs[1];
-      end
-      default: begin
-        lead_sum = lead_sums[2*HCE_DELAY_WIDTH+:HCE_DELAY_WIDTH];
-        lead_out = lead_outs[2];
-      end
-    endcase
-  end
-
-  hce_tap_dsum u_restart (
-      .base (restart_base),
-      .step (restart_step),
-      .sum  (restart_sum),
-      .over (unused_restart_over),
-      .under(unused_restart_under)
-  );
-
-  // Next state and clamp flag
-  wire restart = ~pend_load_delay & lead_out;
-  wire [HCE_DELAY_WIDTH-1:0] delay_next = ~commit ? run_sum : (restart ? restart_sum : commit_sum);
-  wire clamp_next = ~commit ? (run_over | run_under) : (commit_over | commit_under | restart);
-  wire [HCE_DELAY_WIDTH-1:0] new_base = pend_load_delay ? pend_delay : lead_sum;
-  wire [HCE_DELAY_WIDTH-1:0] new_delay = commit ? new_base : delay_q;
+  wire [            OW-1:0] offset_load;
 
   // Array offsets, taken as 8.0 above 8.0
-  wire [OUTPUTS*HCE_OFFSET_WIDTH-1:0] offset_load;
-  wire offset_commit = commit & pend_load_offset & (OUTPUTS == 2);
-
   genvar o;
   generate
     if (OUTPUTS == 2) begin : g_offset_load
@@ -258,40 +144,330 @@ module hce_tap_accum #(
     end
   endgenerate
 
+  always @(posedge clk) begin
+    if (pend_valid) begin
+      next_rate_q   <= pend_load_rate ? pend_rate : rate_q;
+      load_delay_q  <= pend_load_delay;
+      load_value_q  <= pend_delay;
+      load_offset_q <= pend_load_offset & (OUTPUTS == 2);
+      offset_load_q <= offset_load;
+    end
+  end
+
+  wire [STEP_WIDTH-1:0] next_x1 = times1(next_rate_q);
+  wire [STEP_WIDTH-1:0] next_x2 = times2(next_rate_q);
+  wire [STEP_WIDTH-1:0] next_x4 = times4(next_rate_q);
+
+  // ==========================================================================
+  // Steps over a commit clock
+  // ==========================================================================
+  // The lane j of a commit and a lane k from j onwards are j * R + (k - j) * R'
+  // from lane 0 of the clock. A commit clock advances by j * R + (4 - j) * R'.
+  reg  [STEP_WIDTH-1:0] next_rate3_q;
+  reg  [LEAD_WIDTH-1:0] next_rate5_q;
+  reg  [LEAD_WIDTH-1:0] next_rate6_q;
+  reg  [LEAD_WIDTH-1:0] next_rate7_q;
+  reg  [STEP_WIDTH-1:0] step_1_1_q;
+  reg  [STEP_WIDTH-1:0] step_1_2_q;
+  reg  [STEP_WIDTH-1:0] step_2_1_q;
+  reg  [STEP_WIDTH-1:0] commit_step1_q;
+  reg  [STEP_WIDTH-1:0] commit_step3_q;
+
+  wire [LEAD_WIDTH-1:0] next_rate3 = add_split(widen(next_x1), widen(next_x2));
+  wire [LEAD_WIDTH-1:0] next_rate5 = add_split(widen(next_x4), widen(next_x1));
+  wire [LEAD_WIDTH-1:0] next_rate6 = add_split(widen(next_x4), widen(next_x2));
+  wire [LEAD_WIDTH-1:0] next_rate7 = add_split(widen(next_x4), widen(next_rate3_q));
+  wire [LEAD_WIDTH-1:0] step_1_1 = add_split(widen(rate_x1), widen(next_x1));
+  wire [LEAD_WIDTH-1:0] step_1_2 = add_split(widen(rate_x1), widen(next_x2));
+  wire [LEAD_WIDTH-1:0] step_2_1 = add_split(widen(rate_x2), widen(next_x1));
+  wire [LEAD_WIDTH-1:0] commit_step1 = add_split(widen(rate_x1), widen(next_rate3_q));
+  wire [LEAD_WIDTH-1:0] commit_step3 = add_split(widen(rate3_q), widen(next_x1));
+
+  // The top bit of a step sum is a copy where the sum fits a step
+  wire unused_step_tops = &{
+    1'b0,
+    next_rate3[STEP_WIDTH],
+    step_1_1[STEP_WIDTH],
+    step_1_2[STEP_WIDTH],
+    step_2_1[STEP_WIDTH],
+    commit_step1[STEP_WIDTH],
+    commit_step3[STEP_WIDTH]
+  };
+
+  always @(posedge clk) begin
+    next_rate3_q   <= next_rate3[STEP_WIDTH-1:0];
+    next_rate5_q   <= next_rate5;
+    next_rate6_q   <= next_rate6;
+    step_1_1_q     <= step_1_1[STEP_WIDTH-1:0];
+    step_1_2_q     <= step_1_2[STEP_WIDTH-1:0];
+    step_2_1_q     <= step_2_1[STEP_WIDTH-1:0];
+    commit_step3_q <= commit_step3[STEP_WIDTH-1:0];
+  end
+
+  always @(posedge clk) begin
+    next_rate7_q   <= next_rate7;
+    commit_step1_q <= commit_step1[STEP_WIDTH-1:0];
+  end
+
+  wire [STEP_WIDTH-1:0] commit_step2 = {step_1_1_q[STEP_WIDTH-2:0], 1'b0};
+
+  // ==========================================================================
+  // Values that do not depend on the accumulator
+  // ==========================================================================
+  // A load restarts from the loaded delay D, and a base A + j * R that clamps
+  // restarts from the bound it hit. Only a positive rate reaches the top and
+  // only a negative one the bottom. Both are summed as a chain of D + d * R'
+  // for d = 0 to 4, one step a clock, which saturates as the direct sum would
+  // because every step has the sign of R'.
+  localparam ALT_COUNT = HCE_LANES + 1;
+
+  wire [DW-1:0] restart_base = rate_q[HCE_RATE_WIDTH-1] ? {DW{1'b0}} : DELAY_MAX;
+
+  reg [ALT_COUNT*DW-1:0] load_sum_q;
+  reg [   ALT_COUNT-1:0] load_out_q;
+  reg [ALT_COUNT*DW-1:0] restart_sum_q;
+  reg [   ALT_COUNT-1:0] restart_out_q;
+
+  // alt_q[d] is the value at d samples after the commit sample, alt_out_q[d]
+  // its clamp flag for a lane, and loop_out_q[d] the flag for the loop,
+  // where a restart always counts as a clamp.
+  reg [ALT_COUNT*DW-1:0] alt_q;
+  reg [   ALT_COUNT-1:0] alt_out_q;
+  reg [   ALT_COUNT-1:0] loop_out_q;
+
+  always @(posedge clk) begin
+    load_sum_q[0+:DW]    <= load_value_q;
+    load_out_q[0]        <= 1'b0;
+    restart_sum_q[0+:DW] <= restart_base;
+    restart_out_q[0]     <= 1'b0;
+  end
+
+  genvar d;
+  generate
+    for (d = 1; d < ALT_COUNT; d = d + 1) begin : g_chain
+      wire [DW-1:0] load_sum;
+      wire load_over;
+      wire load_under;
+      wire [DW-1:0] restart_sum;
+      wire restart_over;
+      wire restart_under;
+
+      hce_tap_dsum u_load (
+          .base (load_sum_q[(d-1)*DW+:DW]),
+          .step (next_x1),
+          .sum  (load_sum),
+          .over (load_over),
+          .under(load_under)
+      );
+
+      hce_tap_dsum u_restart (
+          .base (restart_sum_q[(d-1)*DW+:DW]),
+          .step (next_x1),
+          .sum  (restart_sum),
+          .over (restart_over),
+          .under(restart_under)
+      );
+
+      always @(posedge clk) begin
+        load_sum_q[d*DW+:DW]    <= load_sum;
+        load_out_q[d]           <= load_out_q[d-1] | load_over | load_under;
+        restart_sum_q[d*DW+:DW] <= restart_sum;
+        restart_out_q[d]        <= restart_out_q[d-1] | restart_over | restart_under;
+      end
+    end
+
+    for (d = 0; d < ALT_COUNT; d = d + 1) begin : g_alt
+      always @(posedge clk) begin
+        alt_q[d*DW+:DW] <= load_delay_q ? load_sum_q[d*DW+:DW] : restart_sum_q[d*DW+:DW];
+        alt_out_q[d]    <= load_delay_q ? load_out_q[d] : restart_out_q[d];
+        loop_out_q[d]   <= ~load_delay_q | load_out_q[d];
+      end
+    end
+  endgenerate
+
+  // A lane is at most three samples past the commit, and the loop at least one
+  wire unused_alt_flags = &{1'b0, alt_out_q[HCE_LANES], loop_out_q[0]};
+
+  // ==========================================================================
+  // Accumulator loop
+  // ==========================================================================
+  // Every sum saturates from its own base and step in the same clock. The
+  // commit lane and the commit pulse only select among finished sums, because
+  // they arrive late through a wide fan-out.
+  wire [           DW-1:0] run_sum;
+  wire                     run_over;
+  wire                     run_under;
+  wire [HCE_LANES*DW-1:0] commit_sums;
+  wire [    HCE_LANES-1:0] commit_outs;
+  wire [HCE_LANES*STEP_WIDTH-1:0] commit_steps = {
+    commit_step3_q, commit_step2, commit_step1_q, next_x4
+  };
+
+  hce_tap_dsum u_run (
+      .base (delay_q),
+      .step (rate_x4),
+      .sum  (run_sum),
+      .over (run_over),
+      .under(run_under)
+  );
+
+  genvar j;
+  generate
+    for (j = 0; j < HCE_LANES; j = j + 1) begin : g_commit
+      wire over;
+      wire under;
+
+      hce_tap_dsum u_commit (
+          .base (delay_q),
+          .step (commit_steps[j*STEP_WIDTH+:STEP_WIDTH]),
+          .sum  (commit_sums[j*DW+:DW]),
+          .over (over),
+          .under(under)
+      );
+
+      assign commit_outs[j] = over | under;
+    end
+  endgenerate
+
+  // Clamp of A + j * R, predicted a clock ahead from A - 4 * R. Commits are
+  // always more than one clock apart, so the clock before a commit runs on
+  // the same rate.
+  reg [HCE_LANES-1:1] lead_out_q;
+  wire [HCE_LANES-1:1] lead_out_next;
+  wire [(HCE_LANES-1)*LEAD_WIDTH-1:0] lead_steps = {rate7_q, rate6_q, rate5_q};
+
+  generate
+    for (j = 1; j < HCE_LANES; j = j + 1) begin : g_lead
+      wire [DW-1:0] unused_sum;
+      wire over;
+      wire under;
+
+      hce_tap_dsum #(
+          .STEP_WIDTH(LEAD_WIDTH)
+      ) u_lead (
+          .base (delay_q),
+          .step (lead_steps[(j-1)*LEAD_WIDTH+:LEAD_WIDTH]),
+          .sum  (unused_sum),
+          .over (over),
+          .under(under)
+      );
+
+      assign lead_out_next[j] = over | under;
+    end
+  endgenerate
+
+  wire [HCE_LANES-1:0] use_alt = {lead_out_q, 1'b0} | {HCE_LANES{load_delay_q}};
+  wire [HCE_LANE_BITS-1:0] remain_lanes = -commit_lane;
+  wire [HCE_LANE_BITS:0] remain = (commit_lane == 2'd0) ? HCE_LANES : {1'b0, remain_lanes};
+
+  // One-hot selects, so that a single and-or level follows the sums
+  wire [HCE_LANES-1:0] lane_hot = {{(HCE_LANES - 1) {1'b0}}, 1'b1} << commit_lane;
+  wire sel_run = ~commit;
+  wire sel_alt = commit & use_alt[commit_lane];
+  wire [HCE_LANES-1:0] sel_commit = {HCE_LANES{commit}} & lane_hot & ~use_alt;
+  wire [DW-1:0] alt_loop = alt_q[remain*DW+:DW];
+
+  reg [DW-1:0] delay_next;
+  reg clamp_next;
+  integer lane_index;
+
+  always @* begin
+    delay_next = ({DW{sel_run}} & run_sum) | ({DW{sel_alt}} & alt_loop);
+    clamp_next = (sel_run & (run_over | run_under)) | (sel_alt & loop_out_q[remain]);
+    for (lane_index = 0; lane_index < HCE_LANES; lane_index = lane_index + 1) begin
+      delay_next = delay_next | ({DW{sel_commit[lane_index]}} & commit_sums[lane_index*DW+:DW]);
+      clamp_next = clamp_next | (sel_commit[lane_index] & commit_outs[lane_index]);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      delay_q       <= {HCE_DELAY_WIDTH{1'b0}};
+      delay_q       <= {DW{1'b0}};
       rate_q        <= {HCE_RATE_WIDTH{1'b0}};
       rate3_q       <= {STEP_WIDTH{1'b0}};
-      offset_q      <= {OUTPUTS * HCE_OFFSET_WIDTH{1'b0}};
+      rate5_q       <= {LEAD_WIDTH{1'b0}};
+      rate6_q       <= {LEAD_WIDTH{1'b0}};
+      rate7_q       <= {LEAD_WIDTH{1'b0}};
+      offset_q      <= {OW{1'b0}};
+      lead_out_q    <= {(HCE_LANES - 1) {1'b0}};
       lanes_valid_q <= 1'b0;
     end else begin
       delay_q       <= delay_next;
+      lead_out_q    <= lead_out_next;
       lanes_valid_q <= 1'b1;
       if (commit) begin
         rate_q  <= next_rate_q;
         rate3_q <= next_rate3_q;
+        rate5_q <= next_rate5_q;
+        rate6_q <= next_rate6_q;
+        rate7_q <= next_rate7_q;
       end
-      if (offset_commit) begin
-        offset_q <= offset_load;
+      if (commit & load_offset_q) begin
+        offset_q <= offset_load_q;
       end
     end
   end
 
   // ==========================================================================
-  // Lane bases, registered at E(m + 3)
+  // Lane sums, registered at E(m + 3)
   // ==========================================================================
-  reg [         HCE_DELAY_WIDTH-1:0] old_delay_s3;
-  reg [         HCE_DELAY_WIDTH-1:0] new_delay_s3;
-  reg [          HCE_RATE_WIDTH-1:0] old_rate_s3;
-  reg [              STEP_WIDTH-1:0] old_rate3_s3;
-  reg [OUTPUTS*HCE_OFFSET_WIDTH-1:0] old_offset_s3;
-  reg [           HCE_LANE_BITS-1:0] first_s3;
-  reg [               HCE_LANES-1:0] sel_s3;
-  reg                                clamp_s3;
+  // Every lane delay that a commit can give is summed from the accumulator
+  // here, and the next clock only selects. The lane k under commit lane j is
+  // A + k * R for k < j, A + j * R + (k - j) * R' from j onwards, and
+  // alt_q[k - j] after a load or a restart.
+  localparam PAIR_COUNT = 10;
+
+  // Pairs (j, k) in the order (0, 0) (0, 1) (0, 2) (0, 3) (1, 1) (1, 2)
+  // (1, 3) (2, 2) (2, 3) (3, 3). The pairs (k, k) are also the old lanes.
+  function integer pair_index;
+    input integer first;
+    input integer column;
+    begin
+      pair_index = first * HCE_LANES - (first * (first - 1)) / 2 + column - first;
+    end
+  endfunction
+
+  wire [PAIR_COUNT*STEP_WIDTH-1:0] pair_steps = {
+    rate3_q,
+    step_2_1_q,
+    rate_x2,
+    step_1_2_q,
+    step_1_1_q,
+    rate_x1,
+    next_rate3_q,
+    next_x2,
+    next_x1,
+    {STEP_WIDTH{1'b0}}
+  };
+
+  reg [PAIR_COUNT*POS_WIDTH-1:0] pair_s3;
+  reg [       PAIR_COUNT-1:0] pair_out_s3;
+
+  genvar pair;
+  generate
+    for (pair = 0; pair < PAIR_COUNT; pair = pair + 1) begin : g_pair
+      wire [DW-1:0] sum;
+      wire over;
+      wire under;
+      wire unused_fraction = &{1'b0, sum[FRAC_DROP-1:0]};
+
+      hce_tap_dsum u_pair (
+          .base (delay_q),
+          .step (pair_steps[pair*STEP_WIDTH+:STEP_WIDTH]),
+          .sum  (sum),
+          .over (over),
+          .under(under)
+      );
+
+      always @(posedge clk) begin
+        pair_s3[pair*POS_WIDTH+:POS_WIDTH] <= sum[DW-1:FRAC_DROP];
+        pair_out_s3[pair]                  <= over | under;
+      end
+    end
+  endgenerate
 
   // Lanes before the commit lane keep the old set
-  reg [               HCE_LANES-1:0] sel_next;
+  reg [HCE_LANES-1:0] sel_next;
   always @* begin
     case (commit_lane)
       2'd0:    sel_next = 4'b0000;
@@ -301,14 +477,37 @@ module hce_tap_accum #(
     endcase
   end
 
+  reg [HCE_LANE_BITS-1:0] first_s3;
+  reg [HCE_LANES-1:0] sel_s3;
+  reg [HCE_LANES-1:0] new_s3;
+  reg [HCE_LANES-1:0] alt_sel_s3;
+  reg [HCE_LANES*POS_WIDTH-1:0] alt_s3;
+  reg [HCE_LANES-1:0] alt_out_s3;
+  reg [HCE_LANES*OW-1:0] offset_s3;
+  reg clamp_s3;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < HCE_LANES; lane = lane + 1) begin : g_lane_alt
+      localparam [HCE_LANE_BITS-1:0] LANE = lane;
+      wire [HCE_LANE_BITS-1:0] distance = LANE - commit_lane;
+      wire is_new = commit & ~sel_next[lane];
+      wire [DW-1:0] alt = alt_q[distance*DW+:DW];
+      wire unused_alt_fraction = &{1'b0, alt[FRAC_DROP-1:0]};
+
+      always @(posedge clk) begin
+        new_s3[lane]                      <= is_new;
+        alt_sel_s3[lane]                  <= is_new & use_alt[commit_lane];
+        alt_s3[lane*POS_WIDTH+:POS_WIDTH] <= alt[DW-1:FRAC_DROP];
+        alt_out_s3[lane]                  <= alt_out_q[{1'b0, distance}];
+        offset_s3[lane*OW+:OW]            <= (is_new & load_offset_q) ? offset_load_q : offset_q;
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    old_delay_s3  <= delay_q;
-    new_delay_s3  <= new_delay;
-    old_rate_s3   <= rate_q;
-    old_rate3_s3  <= rate3_q;
-    old_offset_s3 <= offset_q;
-    first_s3      <= commit ? commit_lane : {HCE_LANE_BITS{1'b0}};
-    sel_s3        <= commit ? sel_next : {HCE_LANES{1'b0}};
+    first_s3 <= commit ? commit_lane : {HCE_LANE_BITS{1'b0}};
+    sel_s3   <= commit ? sel_next : {HCE_LANES{1'b0}};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -324,71 +523,57 @@ module hce_tap_accum #(
   // ==========================================================================
   reg  [               HCE_LANES*POS_WIDTH-1:0] position_s4;
   reg  [OUTPUTS*HCE_LANES*HCE_OFFSET_WIDTH-1:0] offset_s4;
-  wire [               HCE_LANES*FRAC_DROP-1:0] lane_fraction;
-  wire [                         HCE_LANES-1:0] lane_clamp;
+  reg  [                         HCE_LANES-1:0] lane_clamp;
   reg  [                         HCE_LANES-1:0] lane_clamp_s4;
   reg  [                     HCE_LANE_BITS-1:0] first_s4;
   reg  [                         HCE_LANES-1:0] sel_s4;
   reg                                           clamp_s4;
 
-  genvar lane;
   generate
     for (lane = 0; lane < HCE_LANES; lane = lane + 1) begin : g_lane
-      localparam [HCE_LANE_BITS-1:0] LANE = lane;
+      wire [HCE_LANES*POS_WIDTH-1:0] fresh;
+      wire [HCE_LANES-1:0] fresh_out;
+      reg [POS_WIDTH-1:0] position;
 
-      // The state registers already hold the new rate and offsets
-      wire use_old = sel_s3[lane];
-      wire [HCE_LANE_BITS-1:0] multiple = use_old ? LANE : LANE - first_s3;
-      wire [HCE_DELAY_WIDTH-1:0] base = use_old ? old_delay_s3 : new_delay_s3;
-      wire [HCE_RATE_WIDTH-1:0] rate = use_old ? old_rate_s3 : rate_q;
-      wire [STEP_WIDTH-1:0] rate3 = use_old ? old_rate3_s3 : rate3_q;
-      reg [STEP_WIDTH-1:0] step;
-      wire [HCE_DELAY_WIDTH-1:0] sum;
-      wire over;
-      wire under;
-
-      always @* begin
-        case (multiple)
-          2'd0:    step = {STEP_WIDTH{1'b0}};
-          2'd1:    step = times1(rate);
-          2'd2:    step = times2(rate);
-          default: step = rate3;
-        endcase
+      // Sums of this lane by commit lane, for the commit lanes up to it
+      for (j = 0; j < HCE_LANES; j = j + 1) begin : g_first
+        localparam PAIR = (j <= lane) ? pair_index(j, lane) : pair_index(lane, lane);
+        assign fresh[j*POS_WIDTH+:POS_WIDTH] = pair_s3[PAIR*POS_WIDTH+:POS_WIDTH];
+        assign fresh_out[j] = pair_out_s3[PAIR];
       end
 
-      hce_tap_dsum u_lane (
-          .base (base),
-          .step (step),
-          .sum  (sum),
-          .over (over),
-          .under(under)
-      );
-
-      assign lane_fraction[lane*FRAC_DROP+:FRAC_DROP] = sum[FRAC_DROP-1:0];
-      assign lane_clamp[lane] = over | under;
+      always @* begin
+        if (alt_sel_s3[lane]) begin
+          position         = alt_s3[lane*POS_WIDTH+:POS_WIDTH];
+          lane_clamp[lane] = alt_out_s3[lane];
+        end else if (new_s3[lane]) begin
+          position         = fresh[first_s3*POS_WIDTH+:POS_WIDTH];
+          lane_clamp[lane] = fresh_out[first_s3];
+        end else begin
+          position         = pair_s3[pair_index(lane, lane)*POS_WIDTH+:POS_WIDTH];
+          lane_clamp[lane] = pair_out_s3[pair_index(lane, lane)];
+        end
+      end
 
       always @(posedge clk) begin
-        position_s4[lane*POS_WIDTH+:POS_WIDTH] <= sum[HCE_DELAY_WIDTH-1:FRAC_DROP];
+        position_s4[lane*POS_WIDTH+:POS_WIDTH] <= position;
       end
 
       for (o = 0; o < OUTPUTS; o = o + 1) begin : g_output
-        localparam FIELD = o * HCE_OFFSET_WIDTH;
         always @(posedge clk) begin
           offset_s4[(o*HCE_LANES+lane)*HCE_OFFSET_WIDTH+:HCE_OFFSET_WIDTH] <=
-              use_old ? old_offset_s3[FIELD+:HCE_OFFSET_WIDTH] : offset_q[FIELD+:HCE_OFFSET_WIDTH];
+              offset_s3[lane*OW+o*HCE_OFFSET_WIDTH+:HCE_OFFSET_WIDTH];
         end
       end
     end
   endgenerate
-
-  wire unused_lane_fraction = &{1'b0, lane_fraction};
 
   always @(posedge clk) begin
     first_s4 <= first_s3;
     sel_s4   <= sel_s3;
   end
 
-  // Lane flags are held low until the lane bases come from reset state
+  // Lane flags are held low until the lane sums come from reset state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_clamp_s4 <= {HCE_LANES{1'b0}};

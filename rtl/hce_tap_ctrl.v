@@ -54,6 +54,11 @@ module hce_tap_ctrl #(
   localparam ROTATE_STAGES = 7;
   localparam LATE_STAGES = COEF_EDGE - ROTATE_STAGES - LOOP_EDGE;
 
+  // The late loops need their record copied and precomputed before the
+  // delayed commit, and the two-entry queue must drain before a third commit.
+  localparam LATE_MIN = 8;
+  localparam LATE_MAX = 2 * HCE_COMMIT_LEAD / HCE_LANES - 2;
+
   input wire clk;
   input wire rst_n;
   input wire [HCE_TAPS*HCE_TF_WIDTH-1:0] seq_pend_fields;
@@ -67,6 +72,17 @@ module hce_tap_ctrl #(
   output wire [ELEMENTS*HCE_MU_WIDTH-1:0] tc_mu;
   output wire [ELEMENTS*2*CW-1:0] tc_coef;
   output wire [HCE_TAPS-1:0] tc_clamp_ev;
+
+  // ==========================================================================
+  // Budget check
+  // ==========================================================================
+  // A Farrow or row budget that leaves the late loops too few or too many
+  // clocks must fail elaboration rather than misalign the coefficients.
+  generate
+    if (LATE_STAGES < LATE_MIN || LATE_STAGES > LATE_MAX) begin : gen_budget_mismatch
+      hce_tap_ctrl_latency_mismatch u_latency_mismatch ();
+    end
+  endgenerate
 
   // ==========================================================================
   // Output clock and window origin

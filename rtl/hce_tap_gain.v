@@ -21,8 +21,11 @@ module hce_tap_gain (
   localparam AW = HCE_GAIN_ACC_WIDTH;
   localparam GW = HCE_GAIN_WIDTH;
   localparam RW = HCE_RAMP_WIDTH;
+  localparam FRAC_DROP = AW - GW;
   localparam COUNT_WIDTH = HCE_LANE_BITS + 1;
   localparam [COUNT_WIDTH-1:0] ALL_LANES = HCE_LANES;
+  localparam ALT_COUNT = HCE_LANES + 1;
+  localparam PAIR_COUNT = 10;
 
   input wire clk;
   input wire rst_n;
@@ -42,6 +45,46 @@ module hce_tap_gain (
     end
   endfunction
 
+  function [AW-1:0] times2;
+    input [AW-1:0] value;
+    begin
+      times2 = value << 1;
+    end
+  endfunction
+
+  function [AW-1:0] times4;
+    input [AW-1:0] value;
+    begin
+      times4 = value << 2;
+    end
+  endfunction
+
+  // Sum with its upper half carry selected, to halve the carry chain
+  localparam HALF = AW / 2;
+
+  function [AW-1:0] add_split;
+    input [AW-1:0] a;
+    input [AW-1:0] b;
+    reg [HALF:0] low;
+    reg [AW-HALF-1:0] high0;
+    reg [AW-HALF-1:0] high1;
+    begin
+      low       = {1'b0, a[HALF-1:0]} + {1'b0, b[HALF-1:0]};
+      high0     = a[AW-1:HALF] + b[AW-1:HALF];
+      high1     = a[AW-1:HALF] + b[AW-1:HALF] + 1'b1;
+      add_split = {low[HALF] ? high1 : high0, low[HALF-1:0]};
+    end
+  endfunction
+
+  // Pairs (j, k) of commit lane and lane, as in hce_tap_accum
+  function integer pair_index;
+    input integer first;
+    input integer column;
+    begin
+      pair_index = first * HCE_LANES - (first * (first - 1)) / 2 + column - first;
+    end
+  endfunction
+
   // ==========================================================================
   // Tap state
   // ==========================================================================
@@ -57,63 +100,80 @@ module hce_tap_gain (
   // ==========================================================================
   // Precompute from the captured record
   // ==========================================================================
+  // A commit that finds lane j on the old ramp starts the new ramp from
+  // L + j * ST, so lane k from j onwards is L + j * ST + (k - j) * ST'. One
+  // that finds the old ramp ended starts from the old target T, and lane k
+  // is T + (k - j) * ST'.
   reg [AW-1:0] next_step3_q;
+  reg [AW-1:0] step_1_1_q;
+  reg [AW-1:0] step_1_2_q;
+  reg [AW-1:0] step_2_1_q;
   reg [AW-1:0] ramped_step1_q;
-  reg [AW-1:0] ramped_step2_q;
   reg [AW-1:0] ramped_step3_q;
 
-  // Advance over a commit clock that finds lane j on the old ramp,
-  // j * ST + (4 - j) * ST'
   always @(posedge clk) begin
-    next_step3_q   <= rec_step + {rec_step[AW-2:0], 1'b0};
-    ramped_step1_q <= step_q + next_step3_q;
-    ramped_step2_q <= {step_q[AW-2:0] + rec_step[AW-2:0], 1'b0};
-    ramped_step3_q <= step3_q + rec_step;
+    next_step3_q   <= add_split(rec_step, times2(rec_step));
+    step_1_1_q     <= add_split(step_q, rec_step);
+    step_1_2_q     <= add_split(step_q, times2(rec_step));
+    step_2_1_q     <= add_split(times2(step_q), rec_step);
+    ramped_step3_q <= add_split(step3_q, rec_step);
   end
+
+  always @(posedge clk) begin
+    ramped_step1_q <= add_split(step_q, next_step3_q);
+  end
+
+  wire [AW-1:0] ramped_step2 = times2(step_1_1_q);
+
+  // target_sum_q[d] is T + d * ST', summed one step a clock
+  wire [AW-1:0] target_level = {target_q, {FRAC_DROP{1'b0}}};
+  reg [ALT_COUNT*AW-1:0] target_sum_q;
+
+  always @(posedge clk) begin
+    target_sum_q[0+:AW] <= target_level;
+  end
+
+  genvar d;
+  generate
+    for (d = 1; d < ALT_COUNT; d = d + 1) begin : g_target
+      always @(posedge clk) begin
+        target_sum_q[d*AW+:AW] <= add_split(target_sum_q[(d-1)*AW+:AW], rec_step);
+      end
+    end
+  endgenerate
 
   // ==========================================================================
   // Ramp loop
   // ==========================================================================
+  // The commit pulse, the lane and the ramp state select among finished sums.
   wire load = commit & rec_load_gain;
   wire running = |remain_q[RW-1:HCE_LANE_BITS];
   wire ramped = running | (remain_q[HCE_LANE_BITS-1:0] > commit_lane);
-  wire [AW-1:0] target_level = {target_q, {(AW - GW) {1'b0}}};
+  wire [HCE_LANE_BITS-1:0] remain_lanes = -commit_lane;
+  wire [HCE_LANE_BITS:0] remain = (commit_lane == 2'd0) ? HCE_LANES : {1'b0, remain_lanes};
 
-  reg [AW-1:0] lead_step;
-  reg [AW-1:0] ramped_step;
-  reg [AW-1:0] target_step;
+  wire [HCE_LANES*AW-1:0] ramped_steps = {
+    ramped_step3_q, ramped_step2, ramped_step1_q, times4(rec_step)
+  };
+  wire [AW-1:0] run_sum = add_split(level_q, times4(step_q));
+
+  // One-hot selects, so that a single and-or level follows the sums
+  wire [HCE_LANES-1:0] lane_hot = {{(HCE_LANES - 1) {1'b0}}, 1'b1} << commit_lane;
+  wire sel_run = ~load;
+  wire sel_target = load & ~ramped;
+  wire [HCE_LANES-1:0] sel_ramped = {HCE_LANES{load & ramped}} & lane_hot;
+  wire [AW-1:0] target_loop = target_sum_q[remain*AW+:AW];
+
+  reg [AW-1:0] level_next;
+  integer lane_index;
 
   always @* begin
-    case (commit_lane)
-      2'd0: begin
-        lead_step   = {AW{1'b0}};
-        ramped_step = {rec_step[AW-3:0], 2'b00};
-        target_step = {rec_step[AW-3:0], 2'b00};
-      end
-      2'd1: begin
-        lead_step   = step_q;
-        ramped_step = ramped_step1_q;
-        target_step = next_step3_q;
-      end
-      2'd2: begin
-        lead_step   = {step_q[AW-2:0], 1'b0};
-        ramped_step = ramped_step2_q;
-        target_step = {rec_step[AW-2:0], 1'b0};
-      end
-      default: begin
-        lead_step   = step3_q;
-        ramped_step = ramped_step3_q;
-        target_step = rec_step;
-      end
-    endcase
+    level_next = ({AW{sel_run}} & run_sum) | ({AW{sel_target}} & target_loop);
+    for (lane_index = 0; lane_index < HCE_LANES; lane_index = lane_index + 1) begin
+      level_next = level_next |
+          ({AW{sel_ramped[lane_index]}} & add_split(level_q, ramped_steps[lane_index*AW+:AW]));
+    end
   end
-
-  wire [AW-1:0] loop_base = (load & ~ramped) ? target_level : level_q;
-  wire [AW-1:0] loop_step = ~load ? {step_q[AW-3:0], 2'b00} : (ramped ? ramped_step : target_step);
-  wire [AW-1:0] level_next = loop_base + loop_step;
-
-  // Start value G0 at the commit sample
-  wire [AW-1:0] start_level = ramped ? level_q + lead_step : target_level;
 
   // Ramp samples left after this clock
   wire [  RW:0] ramp_end = {1'b0, rec_ramp} + {{(RW + 1 - HCE_LANE_BITS) {1'b0}}, commit_lane};
@@ -142,17 +202,28 @@ module hce_tap_gain (
   end
 
   // ==========================================================================
-  // Lane bases, registered at E(m + 24)
+  // Lane sums and ramp flags, registered at E(m + 24)
   // ==========================================================================
-  reg [           AW-1:0] old_level_s24;
-  reg [           AW-1:0] new_level_s24;
-  reg [           AW-1:0] old_step_s24;
-  reg [           AW-1:0] old_step3_s24;
-  reg [           GW-1:0] old_target_s24;
-  reg [  COUNT_WIDTH-1:0] old_count_s24;
-  reg [  COUNT_WIDTH-1:0] new_count_s24;
+  wire [PAIR_COUNT*AW-1:0] pair_steps = {
+    step3_q,
+    step_2_1_q,
+    times2(step_q),
+    step_1_2_q,
+    step_1_1_q,
+    step_q,
+    next_step3_q,
+    times2(rec_step),
+    rec_step,
+    {AW{1'b0}}
+  };
+
+  reg [PAIR_COUNT*GW-1:0] pair_s24;
+  reg [ HCE_LANES*GW-1:0] target_sum_s24;
+  reg [ HCE_LANES*GW-1:0] target_s24;
+  reg [    HCE_LANES-1:0] new_s24;
+  reg [    HCE_LANES-1:0] target_sel_s24;
+  reg [    HCE_LANES-1:0] on_ramp_s24;
   reg [HCE_LANE_BITS-1:0] first_s24;
-  reg [    HCE_LANES-1:0] sel_s24;
   reg [    HCE_LANES-1:0] sel_next;
 
   always @* begin
@@ -164,57 +235,73 @@ module hce_tap_gain (
     endcase
   end
 
+  genvar pair;
+  generate
+    for (pair = 0; pair < PAIR_COUNT; pair = pair + 1) begin : g_pair
+      wire [AW-1:0] sum = add_split(level_q, pair_steps[pair*AW+:AW]);
+      wire unused_fraction = &{1'b0, sum[FRAC_DROP-1:0]};
+
+      always @(posedge clk) begin
+        pair_s24[pair*GW+:GW] <= sum[AW-1:FRAC_DROP];
+      end
+    end
+  endgenerate
+
+  wire [COUNT_WIDTH-1:0] old_count = lane_count(remain_q);
+  wire [COUNT_WIDTH-1:0] new_count = lane_count(rec_ramp);
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < HCE_LANES; lane = lane + 1) begin : g_lane_flags
+      localparam [HCE_LANE_BITS-1:0] LANE = lane;
+      wire [HCE_LANE_BITS-1:0] distance = LANE - commit_lane;
+      wire is_new = load & ~sel_next[lane];
+      wire [AW-1:0] target_sum = target_sum_q[distance*AW+:AW];
+      wire unused_target_fraction = &{1'b0, target_sum[FRAC_DROP-1:0]};
+
+      always @(posedge clk) begin
+        new_s24[lane]                 <= is_new;
+        target_sel_s24[lane]          <= is_new & ~ramped;
+        target_sum_s24[lane*GW+:GW]   <= target_sum[AW-1:FRAC_DROP];
+        target_s24[lane*GW+:GW]       <= is_new ? rec_target : target_q;
+        on_ramp_s24[lane]             <= is_new ? ({1'b0, distance} < new_count) :
+                                                  ({1'b0, LANE} < old_count);
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    old_level_s24  <= level_q;
-    new_level_s24  <= load ? start_level : level_q;
-    old_step_s24   <= step_q;
-    old_step3_s24  <= step3_q;
-    old_target_s24 <= target_q;
-    old_count_s24  <= lane_count(remain_q);
-    new_count_s24  <= load ? lane_count(rec_ramp) : lane_count(remain_q);
-    first_s24      <= load ? commit_lane : {HCE_LANE_BITS{1'b0}};
-    sel_s24        <= load ? sel_next : {HCE_LANES{1'b0}};
+    first_s24 <= load ? commit_lane : {HCE_LANE_BITS{1'b0}};
   end
 
   // ==========================================================================
   // Lane gains, registered at E(m + 25)
   // ==========================================================================
-  wire [HCE_LANES*(AW-GW)-1:0] lane_fraction;
-
-  genvar lane;
+  genvar j;
   generate
     for (lane = 0; lane < HCE_LANES; lane = lane + 1) begin : g_lane
-      localparam [HCE_LANE_BITS-1:0] LANE = lane;
+      wire [HCE_LANES*GW-1:0] fresh;
+      reg [GW-1:0] level;
 
-      // The state registers already hold the new step and target
-      wire use_old = sel_s24[lane];
-      wire [HCE_LANE_BITS-1:0] multiple = use_old ? LANE : LANE - first_s24;
-      wire [AW-1:0] base = use_old ? old_level_s24 : new_level_s24;
-      wire [AW-1:0] rate = use_old ? old_step_s24 : step_q;
-      wire [AW-1:0] rate3 = use_old ? old_step3_s24 : step3_q;
-      wire [GW-1:0] target = use_old ? old_target_s24 : target_q;
-      wire [COUNT_WIDTH-1:0] count = use_old ? old_count_s24 : new_count_s24;
-      wire on_ramp = {1'b0, multiple} < count;
-      reg [AW-1:0] step;
-      wire [AW-1:0] level = base + step;
-
-      always @* begin
-        case (multiple)
-          2'd0:    step = {AW{1'b0}};
-          2'd1:    step = rate;
-          2'd2:    step = {rate[AW-2:0], 1'b0};
-          default: step = rate3;
-        endcase
+      for (j = 0; j < HCE_LANES; j = j + 1) begin : g_first
+        localparam PAIR = (j <= lane) ? pair_index(j, lane) : pair_index(lane, lane);
+        assign fresh[j*GW+:GW] = pair_s24[PAIR*GW+:GW];
       end
 
-      assign lane_fraction[lane*(AW-GW)+:AW-GW] = level[AW-GW-1:0];
+      always @* begin
+        if (target_sel_s24[lane]) begin
+          level = target_sum_s24[lane*GW+:GW];
+        end else if (new_s24[lane]) begin
+          level = fresh[first_s24*GW+:GW];
+        end else begin
+          level = pair_s24[pair_index(lane, lane)*GW+:GW];
+        end
+      end
 
       always @(posedge clk) begin
-        gain_s25[lane*GW+:GW] <= on_ramp ? level[AW-1:AW-GW] : target;
+        gain_s25[lane*GW+:GW] <= on_ramp_s24[lane] ? level : target_s24[lane*GW+:GW];
       end
     end
   endgenerate
-
-  wire unused_lane_fraction = &{1'b0, lane_fraction};
 
 endmodule

@@ -20,6 +20,9 @@ module hce_tap_nco (
 
   localparam PW = HCE_PHASE_WIDTH;
   localparam ANGLE_WIDTH = HCE_POFFSET_WIDTH;
+  localparam FRAC_DROP = PW - ANGLE_WIDTH;
+  localparam ALT_COUNT = HCE_LANES + 1;
+  localparam PAIR_COUNT = 10;
 
   input wire clk;
   input wire rst_n;
@@ -31,68 +34,130 @@ module hce_tap_nco (
   input wire [HCE_LANE_BITS-1:0] commit_lane;
   output reg [HCE_LANES*ANGLE_WIDTH-1:0] phase_s25;
 
+  function [PW-1:0] times2;
+    input [PW-1:0] value;
+    begin
+      times2 = value << 1;
+    end
+  endfunction
+
+  function [PW-1:0] times4;
+    input [PW-1:0] value;
+    begin
+      times4 = value << 2;
+    end
+  endfunction
+
+  // Sum with its upper half carry selected, to halve the carry chain
+  localparam HALF = PW / 2;
+
+  function [PW-1:0] add_split;
+    input [PW-1:0] a;
+    input [PW-1:0] b;
+    reg [HALF:0] low;
+    reg [PW-HALF-1:0] high0;
+    reg [PW-HALF-1:0] high1;
+    begin
+      low       = {1'b0, a[HALF-1:0]} + {1'b0, b[HALF-1:0]};
+      high0     = a[PW-1:HALF] + b[PW-1:HALF];
+      high1     = a[PW-1:HALF] + b[PW-1:HALF] + 1'b1;
+      add_split = {low[HALF] ? high1 : high0, low[HALF-1:0]};
+    end
+  endfunction
+
+  // Pairs (j, k) of commit lane and lane, as in hce_tap_accum
+  function integer pair_index;
+    input integer first;
+    input integer column;
+    begin
+      pair_index = first * HCE_LANES - (first * (first - 1)) / 2 + column - first;
+    end
+  endfunction
+
   // ==========================================================================
   // Tap state
   // ==========================================================================
-  reg  [PW-1:0] phase_q;
-  reg  [PW-1:0] freq_q;
-  reg  [PW-1:0] freq3_q;
+  reg [PW-1:0] phase_q;
+  reg [PW-1:0] freq_q;
+  reg [PW-1:0] freq3_q;
 
   // ==========================================================================
   // Precompute from the captured record
   // ==========================================================================
-  reg  [PW-1:0] next_freq_q;
-  reg  [PW-1:0] next_freq3_q;
-  reg  [PW-1:0] commit_step1_q;
-  reg  [PW-1:0] commit_step2_q;
-  reg  [PW-1:0] commit_step3_q;
-
-  wire [PW-1:0] rec_freq3 = rec_freq + {rec_freq[PW-2:0], 1'b0};
+  // The lane j of a commit and a lane k from j onwards are j * F + (k - j) * F'
+  // from lane 0 of the clock, or P' + (k - j) * F' after a phase load.
+  reg [PW-1:0] next_freq_q;
+  reg [PW-1:0] rec_freq3_q;
+  reg [PW-1:0] next_freq3_q;
+  reg [PW-1:0] step_1_1_q;
+  reg [PW-1:0] step_1_2_q;
+  reg [PW-1:0] step_2_1_q;
+  reg [PW-1:0] commit_step1_q;
+  reg [PW-1:0] commit_step3_q;
 
   always @(posedge clk) begin
-    next_freq_q  <= rec_load_freq ? rec_freq : freq_q;
-    next_freq3_q <= rec_load_freq ? rec_freq3 : freq3_q;
+    next_freq_q <= rec_load_freq ? rec_freq : freq_q;
+    rec_freq3_q <= add_split(rec_freq, times2(rec_freq));
   end
 
-  // Advance over a commit clock, j * F + (4 - j) * F', or (4 - j) * F' alone
   always @(posedge clk) begin
-    commit_step1_q <= rec_load_phase ? next_freq3_q : freq_q + next_freq3_q;
-    commit_step2_q <= rec_load_phase ? {next_freq_q[PW-2:0], 1'b0} :
-                                       {freq_q[PW-2:0] + next_freq_q[PW-2:0], 1'b0};
-    commit_step3_q <= rec_load_phase ? next_freq_q : freq3_q + next_freq_q;
+    next_freq3_q   <= rec_load_freq ? rec_freq3_q : freq3_q;
+    step_1_1_q     <= add_split(freq_q, next_freq_q);
+    step_1_2_q     <= add_split(freq_q, times2(next_freq_q));
+    step_2_1_q     <= add_split(times2(freq_q), next_freq_q);
+    commit_step3_q <= add_split(freq3_q, next_freq_q);
   end
+
+  always @(posedge clk) begin
+    commit_step1_q <= add_split(freq_q, next_freq3_q);
+  end
+
+  wire [PW-1:0] commit_step2 = times2(step_1_1_q);
+
+  // load_q[d] is P' + d * F', summed one step a clock
+  reg [ALT_COUNT*PW-1:0] load_q;
+
+  always @(posedge clk) begin
+    load_q[0+:PW] <= rec_phase;
+  end
+
+  genvar d;
+  generate
+    for (d = 1; d < ALT_COUNT; d = d + 1) begin : g_load
+      always @(posedge clk) begin
+        load_q[d*PW+:PW] <= add_split(load_q[(d-1)*PW+:PW], next_freq_q);
+      end
+    end
+  endgenerate
 
   // ==========================================================================
   // Phase loop
   // ==========================================================================
-  reg [PW-1:0] lead_step;
-  reg [PW-1:0] commit_step;
+  // The commit pulse and lane select among finished sums only.
+  wire [HCE_LANES*PW-1:0] commit_steps = {
+    commit_step3_q, commit_step2, commit_step1_q, times4(next_freq_q)
+  };
+  wire [PW-1:0] run_sum = add_split(phase_q, times4(freq_q));
+  wire [HCE_LANE_BITS-1:0] remain_lanes = -commit_lane;
+  wire [HCE_LANE_BITS:0] remain = (commit_lane == 2'd0) ? HCE_LANES : {1'b0, remain_lanes};
+
+  // One-hot selects, so that a single and-or level follows the sums
+  wire [HCE_LANES-1:0] lane_hot = {{(HCE_LANES - 1) {1'b0}}, 1'b1} << commit_lane;
+  wire sel_run = ~commit;
+  wire sel_load = commit & rec_load_phase;
+  wire [HCE_LANES-1:0] sel_commit = {HCE_LANES{commit & ~rec_load_phase}} & lane_hot;
+  wire [PW-1:0] load_loop = load_q[remain*PW+:PW];
+
+  reg [PW-1:0] phase_next;
+  integer lane_index;
 
   always @* begin
-    case (commit_lane)
-      2'd0: begin
-        lead_step   = {PW{1'b0}};
-        commit_step = {next_freq_q[PW-3:0], 2'b00};
-      end
-      2'd1: begin
-        lead_step   = freq_q;
-        commit_step = commit_step1_q;
-      end
-      2'd2: begin
-        lead_step   = {freq_q[PW-2:0], 1'b0};
-        commit_step = commit_step2_q;
-      end
-      default: begin
-        lead_step   = freq3_q;
-        commit_step = commit_step3_q;
-      end
-    endcase
+    phase_next = ({PW{sel_run}} & run_sum) | ({PW{sel_load}} & load_loop);
+    for (lane_index = 0; lane_index < HCE_LANES; lane_index = lane_index + 1) begin
+      phase_next = phase_next |
+          ({PW{sel_commit[lane_index]}} & add_split(phase_q, commit_steps[lane_index*PW+:PW]));
+    end
   end
-
-  wire [PW-1:0] loop_base = (commit & rec_load_phase) ? rec_phase : phase_q;
-  wire [PW-1:0] loop_step = commit ? commit_step : {freq_q[PW-3:0], 2'b00};
-  wire [PW-1:0] phase_next = loop_base + loop_step;
-  wire [PW-1:0] new_phase = ~commit ? phase_q : (rec_load_phase ? rec_phase : phase_q + lead_step);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,15 +174,27 @@ module hce_tap_nco (
   end
 
   // ==========================================================================
-  // Lane bases, registered at E(m + 24)
+  // Lane sums, registered at E(m + 24)
   // ==========================================================================
-  reg [           PW-1:0] old_phase_s24;
-  reg [           PW-1:0] new_phase_s24;
-  reg [           PW-1:0] old_freq_s24;
-  reg [           PW-1:0] old_freq3_s24;
-  reg [HCE_LANE_BITS-1:0] first_s24;
-  reg [    HCE_LANES-1:0] sel_s24;
-  reg [    HCE_LANES-1:0] sel_next;
+  wire [PAIR_COUNT*PW-1:0] pair_steps = {
+    freq3_q,
+    step_2_1_q,
+    times2(freq_q),
+    step_1_2_q,
+    step_1_1_q,
+    freq_q,
+    next_freq3_q,
+    times2(next_freq_q),
+    next_freq_q,
+    {PW{1'b0}}
+  };
+
+  reg [PAIR_COUNT*ANGLE_WIDTH-1:0] pair_s24;
+  reg [ HCE_LANES*ANGLE_WIDTH-1:0] load_s24;
+  reg [           HCE_LANES-1:0] new_s24;
+  reg [           HCE_LANES-1:0] load_sel_s24;
+  reg [       HCE_LANE_BITS-1:0] first_s24;
+  reg [           HCE_LANES-1:0] sel_next;
 
   always @* begin
     case (commit_lane)
@@ -128,52 +205,67 @@ module hce_tap_nco (
     endcase
   end
 
+  genvar pair;
+  generate
+    for (pair = 0; pair < PAIR_COUNT; pair = pair + 1) begin : g_pair
+      wire [PW-1:0] sum = add_split(phase_q, pair_steps[pair*PW+:PW]);
+      wire unused_fraction = &{1'b0, sum[FRAC_DROP-1:0]};
+
+      always @(posedge clk) begin
+        pair_s24[pair*ANGLE_WIDTH+:ANGLE_WIDTH] <= sum[PW-1:FRAC_DROP];
+      end
+    end
+  endgenerate
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < HCE_LANES; lane = lane + 1) begin : g_lane_load
+      localparam [HCE_LANE_BITS-1:0] LANE = lane;
+      wire [HCE_LANE_BITS-1:0] distance = LANE - commit_lane;
+      wire is_new = commit & ~sel_next[lane];
+      wire [PW-1:0] load = load_q[distance*PW+:PW];
+      wire unused_load_fraction = &{1'b0, load[FRAC_DROP-1:0]};
+
+      always @(posedge clk) begin
+        new_s24[lane]                           <= is_new;
+        load_sel_s24[lane]                      <= is_new & rec_load_phase;
+        load_s24[lane*ANGLE_WIDTH+:ANGLE_WIDTH] <= load[PW-1:FRAC_DROP];
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    old_phase_s24 <= phase_q;
-    new_phase_s24 <= new_phase;
-    old_freq_s24  <= freq_q;
-    old_freq3_s24 <= freq3_q;
-    first_s24     <= commit ? commit_lane : {HCE_LANE_BITS{1'b0}};
-    sel_s24       <= commit ? sel_next : {HCE_LANES{1'b0}};
+    first_s24 <= commit ? commit_lane : {HCE_LANE_BITS{1'b0}};
   end
 
   // ==========================================================================
   // Lane phases, registered at E(m + 25)
   // ==========================================================================
-  wire [HCE_LANES*(PW-ANGLE_WIDTH)-1:0] lane_fraction;
-
-  genvar lane;
+  genvar j;
   generate
     for (lane = 0; lane < HCE_LANES; lane = lane + 1) begin : g_lane
-      localparam [HCE_LANE_BITS-1:0] LANE = lane;
+      wire [HCE_LANES*ANGLE_WIDTH-1:0] fresh;
+      reg [ANGLE_WIDTH-1:0] phase;
 
-      // The state registers already hold the new frequency
-      wire use_old = sel_s24[lane];
-      wire [HCE_LANE_BITS-1:0] multiple = use_old ? LANE : LANE - first_s24;
-      wire [PW-1:0] base = use_old ? old_phase_s24 : new_phase_s24;
-      wire [PW-1:0] freq = use_old ? old_freq_s24 : freq_q;
-      wire [PW-1:0] freq3 = use_old ? old_freq3_s24 : freq3_q;
-      reg [PW-1:0] step;
-      wire [PW-1:0] phase = base + step;
-
-      always @* begin
-        case (multiple)
-          2'd0:    step = {PW{1'b0}};
-          2'd1:    step = freq;
-          2'd2:    step = {freq[PW-2:0], 1'b0};
-          default: step = freq3;
-        endcase
+      for (j = 0; j < HCE_LANES; j = j + 1) begin : g_first
+        localparam PAIR = (j <= lane) ? pair_index(j, lane) : pair_index(lane, lane);
+        assign fresh[j*ANGLE_WIDTH+:ANGLE_WIDTH] = pair_s24[PAIR*ANGLE_WIDTH+:ANGLE_WIDTH];
       end
 
-      assign lane_fraction[lane*(PW-ANGLE_WIDTH)+:PW-ANGLE_WIDTH] = phase[PW-ANGLE_WIDTH-1:0];
+      always @* begin
+        if (load_sel_s24[lane]) begin
+          phase = load_s24[lane*ANGLE_WIDTH+:ANGLE_WIDTH];
+        end else if (new_s24[lane]) begin
+          phase = fresh[first_s24*ANGLE_WIDTH+:ANGLE_WIDTH];
+        end else begin
+          phase = pair_s24[pair_index(lane, lane)*ANGLE_WIDTH+:ANGLE_WIDTH];
+        end
+      end
 
       always @(posedge clk) begin
-        phase_s25[lane*ANGLE_WIDTH+:ANGLE_WIDTH] <= phase[PW-1-:ANGLE_WIDTH];
+        phase_s25[lane*ANGLE_WIDTH+:ANGLE_WIDTH] <= phase;
       end
     end
   endgenerate
-
-  // Only the top bits reach the angle, the sum still runs full width
-  wire unused_lane_fraction = &{1'b0, lane_fraction};
 
 endmodule

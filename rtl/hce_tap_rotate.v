@@ -91,8 +91,10 @@ module hce_tap_rotate (
   // gains here, so that the products need no negation after them.
   wire [VW-1:0] lower;
   wire [VW-1:0] upper;
-  reg [VW-1:0] cos_mag_s28;
-  reg [VW-1:0] sin_mag_s28;
+  reg [VW-1:0] ic_mag_s28;
+  reg [VW-1:0] qs_mag_s28;
+  reg [VW-1:0] is_mag_s28;
+  reg [VW-1:0] qc_mag_s28;
   reg signed [SW-1:0] gain_ic_s28;
   reg signed [SW-1:0] gain_qs_s28;
   reg signed [SW-1:0] gain_is_s28;
@@ -109,8 +111,10 @@ module hce_tap_rotate (
   wire sin_neg = quadrant_s27[1];
 
   always @(posedge clk) begin
-    cos_mag_s28 <= swap ? lower : upper;
-    sin_mag_s28 <= swap ? upper : lower;
+    ic_mag_s28  <= swap ? lower : upper;
+    qs_mag_s28  <= swap ? upper : lower;
+    is_mag_s28  <= swap ? upper : lower;
+    qc_mag_s28  <= swap ? lower : upper;
     gain_ic_s28 <= signed_gain(gain_i_s27, cos_neg);
     gain_qs_s28 <= signed_gain(gain_q_s27, sin_neg);
     gain_is_s28 <= signed_gain(gain_i_s27, sin_neg);
@@ -120,11 +124,17 @@ module hce_tap_rotate (
   // ==========================================================================
   // Partial products, registered at E(m + 29)
   // ==========================================================================
-  // Each product is taken as two parts, split at magnitude bit 9.
-  wire signed [LOW_WIDTH:0] cos_low = {1'b0, cos_mag_s28[LOW_WIDTH-1:0]};
-  wire signed [LOW_WIDTH:0] sin_low = {1'b0, sin_mag_s28[LOW_WIDTH-1:0]};
-  wire signed [HIGH_WIDTH:0] cos_high = {1'b0, cos_mag_s28[VW-1:LOW_WIDTH]};
-  wire signed [HIGH_WIDTH:0] sin_high = {1'b0, sin_mag_s28[VW-1:LOW_WIDTH]};
+  // Each product is taken as two parts, split at magnitude bit 9. Every
+  // product has its own copy of its magnitude, to halve the fan-out of the
+  // multiplier bits, which only holds where synthesis keeps equal registers.
+  wire signed [ LOW_WIDTH:0] ic_low = {1'b0, ic_mag_s28[LOW_WIDTH-1:0]};
+  wire signed [ LOW_WIDTH:0] qs_low = {1'b0, qs_mag_s28[LOW_WIDTH-1:0]};
+  wire signed [ LOW_WIDTH:0] is_low = {1'b0, is_mag_s28[LOW_WIDTH-1:0]};
+  wire signed [ LOW_WIDTH:0] qc_low = {1'b0, qc_mag_s28[LOW_WIDTH-1:0]};
+  wire signed [HIGH_WIDTH:0] ic_high = {1'b0, ic_mag_s28[VW-1:LOW_WIDTH]};
+  wire signed [HIGH_WIDTH:0] qs_high = {1'b0, qs_mag_s28[VW-1:LOW_WIDTH]};
+  wire signed [HIGH_WIDTH:0] is_high = {1'b0, is_mag_s28[VW-1:LOW_WIDTH]};
+  wire signed [HIGH_WIDTH:0] qc_high = {1'b0, qc_mag_s28[VW-1:LOW_WIDTH]};
 
   reg signed [LOW_PART-1:0] ic_low_s29;
   reg signed [LOW_PART-1:0] qs_low_s29;
@@ -136,14 +146,14 @@ module hce_tap_rotate (
   reg signed [HIGH_PART-1:0] qc_high_s29;
 
   always @(posedge clk) begin
-    ic_low_s29  <= gain_ic_s28 * cos_low;
-    qs_low_s29  <= gain_qs_s28 * sin_low;
-    is_low_s29  <= gain_is_s28 * sin_low;
-    qc_low_s29  <= gain_qc_s28 * cos_low;
-    ic_high_s29 <= gain_ic_s28 * cos_high;
-    qs_high_s29 <= gain_qs_s28 * sin_high;
-    is_high_s29 <= gain_is_s28 * sin_high;
-    qc_high_s29 <= gain_qc_s28 * cos_high;
+    ic_low_s29  <= gain_ic_s28 * ic_low;
+    qs_low_s29  <= gain_qs_s28 * qs_low;
+    is_low_s29  <= gain_is_s28 * is_low;
+    qc_low_s29  <= gain_qc_s28 * qc_low;
+    ic_high_s29 <= gain_ic_s28 * ic_high;
+    qs_high_s29 <= gain_qs_s28 * qs_high;
+    is_high_s29 <= gain_is_s28 * is_high;
+    qc_high_s29 <= gain_qc_s28 * qc_high;
   end
 
   // ==========================================================================
