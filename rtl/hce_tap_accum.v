@@ -83,23 +83,6 @@ module hce_tap_accum #(
     end
   endfunction
 
-  // Sum of two steps, its upper half carry selected to halve the carry chain
-  localparam HALF = LEAD_WIDTH / 2;
-
-  function [LEAD_WIDTH-1:0] add_split;
-    input [LEAD_WIDTH-1:0] a;
-    input [LEAD_WIDTH-1:0] b;
-    reg [HALF:0] low;
-    reg [LEAD_WIDTH-HALF-1:0] high0;
-    reg [LEAD_WIDTH-HALF-1:0] high1;
-    begin
-      low       = {1'b0, a[HALF-1:0]} + {1'b0, b[HALF-1:0]};
-      high0     = a[LEAD_WIDTH-1:HALF] + b[LEAD_WIDTH-1:HALF];
-      high1     = a[LEAD_WIDTH-1:HALF] + b[LEAD_WIDTH-1:HALF] + 1'b1;
-      add_split = {low[HALF] ? high1 : high0, low[HALF-1:0]};
-    end
-  endfunction
-
   // ==========================================================================
   // Tap state
   // ==========================================================================
@@ -120,7 +103,7 @@ module hce_tap_accum #(
   // Pending record, captured while it is valid
   // ==========================================================================
   // The record is stable for eight clocks before the commit pulse, and the
-  // rate only changes at commits, so the seven stages below settle in time.
+  // rate only changes at commits, so the stages below settle in time.
   reg  [HCE_RATE_WIDTH-1:0] next_rate_q;
   reg                       load_delay_q;
   reg  [            DW-1:0] load_value_q;
@@ -163,51 +146,88 @@ module hce_tap_accum #(
   // ==========================================================================
   // The lane j of a commit and a lane k from j onwards are j * R + (k - j) * R'
   // from lane 0 of the clock. A commit clock advances by j * R + (4 - j) * R'.
-  reg  [STEP_WIDTH-1:0] next_rate3_q;
-  reg  [LEAD_WIDTH-1:0] next_rate5_q;
-  reg  [LEAD_WIDTH-1:0] next_rate6_q;
-  reg  [LEAD_WIDTH-1:0] next_rate7_q;
-  reg  [STEP_WIDTH-1:0] step_1_1_q;
-  reg  [STEP_WIDTH-1:0] step_1_2_q;
-  reg  [STEP_WIDTH-1:0] step_2_1_q;
-  reg  [STEP_WIDTH-1:0] commit_step1_q;
-  reg  [STEP_WIDTH-1:0] commit_step3_q;
+  // Every step sum takes two clocks, the low half and its carry first, so
+  // that no stage holds a whole carry chain. The operands hold still while
+  // the record is pending.
+  localparam SUMS = 9;
+  localparam HALF = LEAD_WIDTH / 2;
+  localparam LW = LEAD_WIDTH;
 
-  wire [LEAD_WIDTH-1:0] next_rate3 = add_split(widen(next_x1), widen(next_x2));
-  wire [LEAD_WIDTH-1:0] next_rate5 = add_split(widen(next_x4), widen(next_x1));
-  wire [LEAD_WIDTH-1:0] next_rate6 = add_split(widen(next_x4), widen(next_x2));
-  wire [LEAD_WIDTH-1:0] next_rate7 = add_split(widen(next_x4), widen(next_rate3_q));
-  wire [LEAD_WIDTH-1:0] step_1_1 = add_split(widen(rate_x1), widen(next_x1));
-  wire [LEAD_WIDTH-1:0] step_1_2 = add_split(widen(rate_x1), widen(next_x2));
-  wire [LEAD_WIDTH-1:0] step_2_1 = add_split(widen(rate_x2), widen(next_x1));
-  wire [LEAD_WIDTH-1:0] commit_step1 = add_split(widen(rate_x1), widen(next_rate3_q));
-  wire [LEAD_WIDTH-1:0] commit_step3 = add_split(widen(rate3_q), widen(next_x1));
+  wire [      SUMS*LW-1:0] sum_a;
+  wire [      SUMS*LW-1:0] sum_b;
+  reg  [SUMS*(HALF+1)-1:0] sum_low_q;
+  reg  [      SUMS*LW-1:0] sum_q;
 
-  // The top bit of a step sum is a copy where the sum fits a step
-  wire unused_step_tops = &{
-    1'b0,
-    next_rate3[STEP_WIDTH],
-    step_1_1[STEP_WIDTH],
-    step_1_2[STEP_WIDTH],
-    step_2_1[STEP_WIDTH],
-    commit_step1[STEP_WIDTH],
-    commit_step3[STEP_WIDTH]
+  wire [   STEP_WIDTH-1:0] next_rate3_q;
+  wire [           LW-1:0] next_rate5_q;
+  wire [           LW-1:0] next_rate6_q;
+  wire [           LW-1:0] next_rate7_q;
+  wire [   STEP_WIDTH-1:0] step_1_1_q;
+  wire [   STEP_WIDTH-1:0] step_1_2_q;
+  wire [   STEP_WIDTH-1:0] step_2_1_q;
+  wire [   STEP_WIDTH-1:0] commit_step1_q;
+  wire [   STEP_WIDTH-1:0] commit_step3_q;
+
+  assign sum_a = {
+    widen(rate3_q),
+    widen(rate_x1),
+    widen(rate_x2),
+    widen(rate_x1),
+    widen(rate_x1),
+    widen(next_x4),
+    widen(next_x4),
+    widen(next_x4),
+    widen(next_x1)
   };
 
-  always @(posedge clk) begin
-    next_rate3_q   <= next_rate3[STEP_WIDTH-1:0];
-    next_rate5_q   <= next_rate5;
-    next_rate6_q   <= next_rate6;
-    step_1_1_q     <= step_1_1[STEP_WIDTH-1:0];
-    step_1_2_q     <= step_1_2[STEP_WIDTH-1:0];
-    step_2_1_q     <= step_2_1[STEP_WIDTH-1:0];
-    commit_step3_q <= commit_step3[STEP_WIDTH-1:0];
-  end
+  assign sum_b = {
+    widen(next_x1),
+    widen(next_rate3_q),
+    widen(next_x1),
+    widen(next_x2),
+    widen(next_x1),
+    widen(next_rate3_q),
+    widen(next_x2),
+    widen(next_x1),
+    widen(next_x2)
+  };
 
-  always @(posedge clk) begin
-    next_rate7_q   <= next_rate7;
-    commit_step1_q <= commit_step1[STEP_WIDTH-1:0];
-  end
+  genvar i;
+  generate
+    for (i = 0; i < SUMS; i = i + 1) begin : g_sum
+      wire [LW-1:0] a = sum_a[i*LW+:LW];
+      wire [LW-1:0] b = sum_b[i*LW+:LW];
+      wire [HALF:0] low = sum_low_q[i*(HALF+1)+:HALF+1];
+      wire [LW-HALF-1:0] carry = {{(LW - HALF - 1) {1'b0}}, low[HALF]};
+
+      always @(posedge clk) begin
+        sum_low_q[i*(HALF+1)+:HALF+1] <= {1'b0, a[HALF-1:0]} + {1'b0, b[HALF-1:0]};
+        sum_q[i*LW+:LW]               <= {a[LW-1:HALF] + b[LW-1:HALF] + carry, low[HALF-1:0]};
+      end
+    end
+  endgenerate
+
+  // 3 R' settles first and feeds 7 R' and R + 3 R'
+  assign next_rate3_q = sum_q[0*LW+:STEP_WIDTH];
+  assign next_rate5_q = sum_q[1*LW+:LW];
+  assign next_rate6_q = sum_q[2*LW+:LW];
+  assign next_rate7_q = sum_q[3*LW+:LW];
+  assign step_1_1_q = sum_q[4*LW+:STEP_WIDTH];
+  assign step_1_2_q = sum_q[5*LW+:STEP_WIDTH];
+  assign step_2_1_q = sum_q[6*LW+:STEP_WIDTH];
+  assign commit_step1_q = sum_q[7*LW+:STEP_WIDTH];
+  assign commit_step3_q = sum_q[8*LW+:STEP_WIDTH];
+
+  // The top bit of a sum that fits a step is a copy
+  wire unused_step_tops = &{
+    1'b0,
+    sum_q[0*LW+STEP_WIDTH],
+    sum_q[4*LW+STEP_WIDTH],
+    sum_q[5*LW+STEP_WIDTH],
+    sum_q[6*LW+STEP_WIDTH],
+    sum_q[7*LW+STEP_WIDTH],
+    sum_q[8*LW+STEP_WIDTH]
+  };
 
   wire [STEP_WIDTH-1:0] commit_step2 = {step_1_1_q[STEP_WIDTH-2:0], 1'b0};
 
@@ -235,7 +255,13 @@ module hce_tap_accum #(
   reg [   ALT_COUNT-1:0] alt_out_q;
   reg [   ALT_COUNT-1:0] loop_out_q;
 
+  // The chain reads a copy of R' taken a clock later, which keeps it off the
+  // fan-out of next_rate_q and, unlike an equal copy, is not merged away.
+  reg [HCE_RATE_WIDTH-1:0] chain_rate_q;
+  wire [STEP_WIDTH-1:0] chain_step = times1(chain_rate_q);
+
   always @(posedge clk) begin
+    chain_rate_q         <= next_rate_q;
     load_sum_q[0+:DW]    <= load_value_q;
     load_out_q[0]        <= 1'b0;
     restart_sum_q[0+:DW] <= restart_base;
@@ -254,7 +280,7 @@ module hce_tap_accum #(
 
       hce_tap_dsum u_load (
           .base (load_sum_q[(d-1)*DW+:DW]),
-          .step (next_x1),
+          .step (chain_step),
           .sum  (load_sum),
           .over (load_over),
           .under(load_under)
@@ -262,7 +288,7 @@ module hce_tap_accum #(
 
       hce_tap_dsum u_restart (
           .base (restart_sum_q[(d-1)*DW+:DW]),
-          .step (next_x1),
+          .step (chain_step),
           .sum  (restart_sum),
           .over (restart_over),
           .under(restart_under)
@@ -294,11 +320,11 @@ module hce_tap_accum #(
   // Every sum saturates from its own base and step in the same clock. The
   // commit lane and the commit pulse only select among finished sums, because
   // they arrive late through a wide fan-out.
-  wire [           DW-1:0] run_sum;
-  wire                     run_over;
-  wire                     run_under;
+  wire [DW-1:0] run_sum;
+  wire run_over;
+  wire run_under;
   wire [HCE_LANES*DW-1:0] commit_sums;
-  wire [    HCE_LANES-1:0] commit_outs;
+  wire [HCE_LANES-1:0] commit_outs;
   wire [HCE_LANES*STEP_WIDTH-1:0] commit_steps = {
     commit_step3_q, commit_step2, commit_step1_q, next_x4
   };
@@ -441,7 +467,7 @@ module hce_tap_accum #(
   };
 
   reg [PAIR_COUNT*POS_WIDTH-1:0] pair_s3;
-  reg [       PAIR_COUNT-1:0] pair_out_s3;
+  reg [PAIR_COUNT-1:0] pair_out_s3;
 
   genvar pair;
   generate
@@ -521,13 +547,13 @@ module hce_tap_accum #(
   // ==========================================================================
   // Lane delays, registered at E(m + 4)
   // ==========================================================================
-  reg  [               HCE_LANES*POS_WIDTH-1:0] position_s4;
-  reg  [OUTPUTS*HCE_LANES*HCE_OFFSET_WIDTH-1:0] offset_s4;
-  reg  [                         HCE_LANES-1:0] lane_clamp;
-  reg  [                         HCE_LANES-1:0] lane_clamp_s4;
-  reg  [                     HCE_LANE_BITS-1:0] first_s4;
-  reg  [                         HCE_LANES-1:0] sel_s4;
-  reg                                           clamp_s4;
+  reg [               HCE_LANES*POS_WIDTH-1:0] position_s4;
+  reg [OUTPUTS*HCE_LANES*HCE_OFFSET_WIDTH-1:0] offset_s4;
+  reg [                         HCE_LANES-1:0] lane_clamp;
+  reg [                         HCE_LANES-1:0] lane_clamp_s4;
+  reg [                     HCE_LANE_BITS-1:0] first_s4;
+  reg [                         HCE_LANES-1:0] sel_s4;
+  reg                                          clamp_s4;
 
   generate
     for (lane = 0; lane < HCE_LANES; lane = lane + 1) begin : g_lane

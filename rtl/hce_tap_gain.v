@@ -104,24 +104,49 @@ module hce_tap_gain (
   // L + j * ST, so lane k from j onwards is L + j * ST + (k - j) * ST'. One
   // that finds the old ramp ended starts from the old target T, and lane k
   // is T + (k - j) * ST'.
-  reg [AW-1:0] next_step3_q;
-  reg [AW-1:0] step_1_1_q;
-  reg [AW-1:0] step_1_2_q;
-  reg [AW-1:0] step_2_1_q;
-  reg [AW-1:0] ramped_step1_q;
-  reg [AW-1:0] ramped_step3_q;
+  // Every step sum takes two clocks, the low half and its carry first, so
+  // that no stage holds a whole carry chain. The operands hold still while
+  // the record waits in the queue.
+  localparam SUMS = 6;
 
-  always @(posedge clk) begin
-    next_step3_q   <= add_split(rec_step, times2(rec_step));
-    step_1_1_q     <= add_split(step_q, rec_step);
-    step_1_2_q     <= add_split(step_q, times2(rec_step));
-    step_2_1_q     <= add_split(times2(step_q), rec_step);
-    ramped_step3_q <= add_split(step3_q, rec_step);
-  end
+  wire [SUMS*AW-1:0] sum_a;
+  wire [SUMS*AW-1:0] sum_b;
+  reg [SUMS*(HALF+1)-1:0] sum_low_q;
+  reg [SUMS*AW-1:0] sum_q;
 
-  always @(posedge clk) begin
-    ramped_step1_q <= add_split(step_q, next_step3_q);
-  end
+  wire [AW-1:0] next_step3_q;
+  wire [AW-1:0] step_1_1_q;
+  wire [AW-1:0] step_1_2_q;
+  wire [AW-1:0] step_2_1_q;
+  wire [AW-1:0] ramped_step3_q;
+  wire [AW-1:0] ramped_step1_q;
+
+  assign sum_a = {step_q, step3_q, times2(step_q), step_q, step_q, rec_step};
+
+  assign sum_b = {next_step3_q, rec_step, rec_step, times2(rec_step), rec_step, times2(rec_step)};
+
+  genvar i;
+  generate
+    for (i = 0; i < SUMS; i = i + 1) begin : g_sum
+      wire [AW-1:0] a = sum_a[i*AW+:AW];
+      wire [AW-1:0] b = sum_b[i*AW+:AW];
+      wire [HALF:0] low = sum_low_q[i*(HALF+1)+:HALF+1];
+      wire [AW-HALF-1:0] carry = {{(AW - HALF - 1) {1'b0}}, low[HALF]};
+
+      always @(posedge clk) begin
+        sum_low_q[i*(HALF+1)+:HALF+1] <= {1'b0, a[HALF-1:0]} + {1'b0, b[HALF-1:0]};
+        sum_q[i*AW+:AW]               <= {a[AW-1:HALF] + b[AW-1:HALF] + carry, low[HALF-1:0]};
+      end
+    end
+  endgenerate
+
+  // 3 ST' settles first and feeds ST + 3 ST'
+  assign next_step3_q = sum_q[0*AW+:AW];
+  assign step_1_1_q = sum_q[1*AW+:AW];
+  assign step_1_2_q = sum_q[2*AW+:AW];
+  assign step_2_1_q = sum_q[3*AW+:AW];
+  assign ramped_step3_q = sum_q[4*AW+:AW];
+  assign ramped_step1_q = sum_q[5*AW+:AW];
 
   wire [AW-1:0] ramped_step2 = times2(step_1_1_q);
 
@@ -218,13 +243,13 @@ module hce_tap_gain (
   };
 
   reg [PAIR_COUNT*GW-1:0] pair_s24;
-  reg [ HCE_LANES*GW-1:0] target_sum_s24;
-  reg [ HCE_LANES*GW-1:0] target_s24;
-  reg [    HCE_LANES-1:0] new_s24;
-  reg [    HCE_LANES-1:0] target_sel_s24;
-  reg [    HCE_LANES-1:0] on_ramp_s24;
+  reg [HCE_LANES*GW-1:0] target_sum_s24;
+  reg [HCE_LANES*GW-1:0] target_s24;
+  reg [HCE_LANES-1:0] new_s24;
+  reg [HCE_LANES-1:0] target_sel_s24;
+  reg [HCE_LANES-1:0] on_ramp_s24;
   reg [HCE_LANE_BITS-1:0] first_s24;
-  reg [    HCE_LANES-1:0] sel_next;
+  reg [HCE_LANES-1:0] sel_next;
 
   always @* begin
     case (commit_lane)
@@ -260,12 +285,11 @@ module hce_tap_gain (
       wire unused_target_fraction = &{1'b0, target_sum[FRAC_DROP-1:0]};
 
       always @(posedge clk) begin
-        new_s24[lane]                 <= is_new;
-        target_sel_s24[lane]          <= is_new & ~ramped;
-        target_sum_s24[lane*GW+:GW]   <= target_sum[AW-1:FRAC_DROP];
-        target_s24[lane*GW+:GW]       <= is_new ? rec_target : target_q;
-        on_ramp_s24[lane]             <= is_new ? ({1'b0, distance} < new_count) :
-                                                  ({1'b0, LANE} < old_count);
+        new_s24[lane] <= is_new;
+        target_sel_s24[lane] <= is_new & ~ramped;
+        target_sum_s24[lane*GW+:GW] <= target_sum[AW-1:FRAC_DROP];
+        target_s24[lane*GW+:GW] <= is_new ? rec_target : target_q;
+        on_ramp_s24[lane] <= is_new ? ({1'b0, distance} < new_count) : ({1'b0, LANE} < old_count);
       end
     end
   endgenerate

@@ -87,29 +87,57 @@ module hce_tap_nco (
   // The lane j of a commit and a lane k from j onwards are j * F + (k - j) * F'
   // from lane 0 of the clock, or P' + (k - j) * F' after a phase load.
   reg [PW-1:0] next_freq_q;
-  reg [PW-1:0] rec_freq3_q;
   reg [PW-1:0] next_freq3_q;
-  reg [PW-1:0] step_1_1_q;
-  reg [PW-1:0] step_1_2_q;
-  reg [PW-1:0] step_2_1_q;
-  reg [PW-1:0] commit_step1_q;
-  reg [PW-1:0] commit_step3_q;
+
+  // Every step sum takes two clocks, the low half and its carry first, so
+  // that no stage holds a whole carry chain. The operands hold still while
+  // the record waits in the queue.
+  localparam SUMS = 6;
+
+  wire [SUMS*PW-1:0] sum_a;
+  wire [SUMS*PW-1:0] sum_b;
+  reg [SUMS*(HALF+1)-1:0] sum_low_q;
+  reg [SUMS*PW-1:0] sum_q;
+
+  wire [PW-1:0] rec_freq3_q;
+  wire [PW-1:0] step_1_1_q;
+  wire [PW-1:0] step_1_2_q;
+  wire [PW-1:0] step_2_1_q;
+  wire [PW-1:0] commit_step3_q;
+  wire [PW-1:0] commit_step1_q;
+
+  assign sum_a = {freq_q, freq3_q, times2(freq_q), freq_q, freq_q, rec_freq};
+
+  assign sum_b = {
+    next_freq3_q, next_freq_q, next_freq_q, times2(next_freq_q), next_freq_q, times2(rec_freq)
+  };
+
+  genvar i;
+  generate
+    for (i = 0; i < SUMS; i = i + 1) begin : g_sum
+      wire [PW-1:0] a = sum_a[i*PW+:PW];
+      wire [PW-1:0] b = sum_b[i*PW+:PW];
+      wire [HALF:0] low = sum_low_q[i*(HALF+1)+:HALF+1];
+      wire [PW-HALF-1:0] carry = {{(PW - HALF - 1) {1'b0}}, low[HALF]};
+
+      always @(posedge clk) begin
+        sum_low_q[i*(HALF+1)+:HALF+1] <= {1'b0, a[HALF-1:0]} + {1'b0, b[HALF-1:0]};
+        sum_q[i*PW+:PW]               <= {a[PW-1:HALF] + b[PW-1:HALF] + carry, low[HALF-1:0]};
+      end
+    end
+  endgenerate
+
+  // 3 F' of the record settles first and feeds F + 3 F'
+  assign rec_freq3_q = sum_q[0*PW+:PW];
+  assign step_1_1_q = sum_q[1*PW+:PW];
+  assign step_1_2_q = sum_q[2*PW+:PW];
+  assign step_2_1_q = sum_q[3*PW+:PW];
+  assign commit_step3_q = sum_q[4*PW+:PW];
+  assign commit_step1_q = sum_q[5*PW+:PW];
 
   always @(posedge clk) begin
-    next_freq_q <= rec_load_freq ? rec_freq : freq_q;
-    rec_freq3_q <= add_split(rec_freq, times2(rec_freq));
-  end
-
-  always @(posedge clk) begin
-    next_freq3_q   <= rec_load_freq ? rec_freq3_q : freq3_q;
-    step_1_1_q     <= add_split(freq_q, next_freq_q);
-    step_1_2_q     <= add_split(freq_q, times2(next_freq_q));
-    step_2_1_q     <= add_split(times2(freq_q), next_freq_q);
-    commit_step3_q <= add_split(freq3_q, next_freq_q);
-  end
-
-  always @(posedge clk) begin
-    commit_step1_q <= add_split(freq_q, next_freq3_q);
+    next_freq_q  <= rec_load_freq ? rec_freq : freq_q;
+    next_freq3_q <= rec_load_freq ? rec_freq3_q : freq3_q;
   end
 
   wire [PW-1:0] commit_step2 = times2(step_1_1_q);
@@ -190,11 +218,11 @@ module hce_tap_nco (
   };
 
   reg [PAIR_COUNT*ANGLE_WIDTH-1:0] pair_s24;
-  reg [ HCE_LANES*ANGLE_WIDTH-1:0] load_s24;
-  reg [           HCE_LANES-1:0] new_s24;
-  reg [           HCE_LANES-1:0] load_sel_s24;
-  reg [       HCE_LANE_BITS-1:0] first_s24;
-  reg [           HCE_LANES-1:0] sel_next;
+  reg [HCE_LANES*ANGLE_WIDTH-1:0] load_s24;
+  reg [HCE_LANES-1:0] new_s24;
+  reg [HCE_LANES-1:0] load_sel_s24;
+  reg [HCE_LANE_BITS-1:0] first_s24;
+  reg [HCE_LANES-1:0] sel_next;
 
   always @* begin
     case (commit_lane)

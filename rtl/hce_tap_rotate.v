@@ -127,23 +127,23 @@ module hce_tap_rotate (
   // Each product is taken as two parts, split at magnitude bit 9. Every
   // product has its own copy of its magnitude, to halve the fan-out of the
   // multiplier bits, which only holds where synthesis keeps equal registers.
-  wire signed [ LOW_WIDTH:0] ic_low = {1'b0, ic_mag_s28[LOW_WIDTH-1:0]};
-  wire signed [ LOW_WIDTH:0] qs_low = {1'b0, qs_mag_s28[LOW_WIDTH-1:0]};
-  wire signed [ LOW_WIDTH:0] is_low = {1'b0, is_mag_s28[LOW_WIDTH-1:0]};
-  wire signed [ LOW_WIDTH:0] qc_low = {1'b0, qc_mag_s28[LOW_WIDTH-1:0]};
-  wire signed [HIGH_WIDTH:0] ic_high = {1'b0, ic_mag_s28[VW-1:LOW_WIDTH]};
-  wire signed [HIGH_WIDTH:0] qs_high = {1'b0, qs_mag_s28[VW-1:LOW_WIDTH]};
-  wire signed [HIGH_WIDTH:0] is_high = {1'b0, is_mag_s28[VW-1:LOW_WIDTH]};
-  wire signed [HIGH_WIDTH:0] qc_high = {1'b0, qc_mag_s28[VW-1:LOW_WIDTH]};
+  wire signed [  LOW_WIDTH:0] ic_low = {1'b0, ic_mag_s28[LOW_WIDTH-1:0]};
+  wire signed [  LOW_WIDTH:0] qs_low = {1'b0, qs_mag_s28[LOW_WIDTH-1:0]};
+  wire signed [  LOW_WIDTH:0] is_low = {1'b0, is_mag_s28[LOW_WIDTH-1:0]};
+  wire signed [  LOW_WIDTH:0] qc_low = {1'b0, qc_mag_s28[LOW_WIDTH-1:0]};
+  wire signed [ HIGH_WIDTH:0] ic_high = {1'b0, ic_mag_s28[VW-1:LOW_WIDTH]};
+  wire signed [ HIGH_WIDTH:0] qs_high = {1'b0, qs_mag_s28[VW-1:LOW_WIDTH]};
+  wire signed [ HIGH_WIDTH:0] is_high = {1'b0, is_mag_s28[VW-1:LOW_WIDTH]};
+  wire signed [ HIGH_WIDTH:0] qc_high = {1'b0, qc_mag_s28[VW-1:LOW_WIDTH]};
 
-  reg signed [LOW_PART-1:0] ic_low_s29;
-  reg signed [LOW_PART-1:0] qs_low_s29;
-  reg signed [LOW_PART-1:0] is_low_s29;
-  reg signed [LOW_PART-1:0] qc_low_s29;
-  reg signed [HIGH_PART-1:0] ic_high_s29;
-  reg signed [HIGH_PART-1:0] qs_high_s29;
-  reg signed [HIGH_PART-1:0] is_high_s29;
-  reg signed [HIGH_PART-1:0] qc_high_s29;
+  reg signed  [ LOW_PART-1:0] ic_low_s29;
+  reg signed  [ LOW_PART-1:0] qs_low_s29;
+  reg signed  [ LOW_PART-1:0] is_low_s29;
+  reg signed  [ LOW_PART-1:0] qc_low_s29;
+  reg signed  [HIGH_PART-1:0] ic_high_s29;
+  reg signed  [HIGH_PART-1:0] qs_high_s29;
+  reg signed  [HIGH_PART-1:0] is_high_s29;
+  reg signed  [HIGH_PART-1:0] qc_high_s29;
 
   always @(posedge clk) begin
     ic_low_s29  <= gain_ic_s28 * ic_low;
@@ -161,8 +161,8 @@ module hce_tap_rotate (
   // ==========================================================================
   localparam signed [LOW_SUM-1:0] HALF_LSB = 1 << (COEF_SHIFT - 1);
 
-  reg signed [LOW_SUM-1:0] low_i_s30;
-  reg signed [LOW_SUM-1:0] low_q_s30;
+  reg signed [ LOW_SUM-1:0] low_i_s30;
+  reg signed [ LOW_SUM-1:0] low_q_s30;
   reg signed [HIGH_SUM-1:0] high_i_s30;
   reg signed [HIGH_SUM-1:0] high_q_s30;
 
