@@ -236,32 +236,30 @@ module hce_tap_accum #(
   // ==========================================================================
   // A load restarts from the loaded delay D, and a base A + j * R that clamps
   // restarts from the bound it hit. Only a positive rate reaches the top and
-  // only a negative one the bottom. Both are summed as a chain of D + d * R'
-  // for d = 0 to 4, one step a clock, which saturates as the direct sum would
-  // because every step has the sign of R'.
+  // only a negative one the bottom. Both are summed as D + d * R' for d = 1
+  // to 4 over three clocks, the low and middle parts of the step first, and
+  // saturated in the third.
   localparam ALT_COUNT = HCE_LANES + 1;
+  localparam SPLIT = STEP_WIDTH / 2;
+  localparam MID = STEP_WIDTH - SPLIT;
+  localparam HW = DW - STEP_WIDTH;
 
   wire [DW-1:0] restart_base = rate_q[HCE_RATE_WIDTH-1] ? {DW{1'b0}} : DELAY_MAX;
+  wire [HCE_LANES*STEP_WIDTH-1:0] alt_steps = {next_x4, next_rate3_q, next_x2, next_x1};
 
   reg [ALT_COUNT*DW-1:0] load_sum_q;
-  reg [   ALT_COUNT-1:0] load_out_q;
+  reg [ALT_COUNT-1:0] load_out_q;
   reg [ALT_COUNT*DW-1:0] restart_sum_q;
-  reg [   ALT_COUNT-1:0] restart_out_q;
+  reg [ALT_COUNT-1:0] restart_out_q;
 
   // alt_q[d] is the value at d samples after the commit sample, alt_out_q[d]
   // its clamp flag for a lane, and loop_out_q[d] the flag for the loop,
   // where a restart always counts as a clamp.
   reg [ALT_COUNT*DW-1:0] alt_q;
-  reg [   ALT_COUNT-1:0] alt_out_q;
-  reg [   ALT_COUNT-1:0] loop_out_q;
-
-  // The chain reads a copy of R' taken a clock later, which keeps it off the
-  // fan-out of next_rate_q and, unlike an equal copy, is not merged away.
-  reg [HCE_RATE_WIDTH-1:0] chain_rate_q;
-  wire [STEP_WIDTH-1:0] chain_step = times1(chain_rate_q);
+  reg [ALT_COUNT-1:0] alt_out_q;
+  reg [ALT_COUNT-1:0] loop_out_q;
 
   always @(posedge clk) begin
-    chain_rate_q         <= next_rate_q;
     load_sum_q[0+:DW]    <= load_value_q;
     load_out_q[0]        <= 1'b0;
     restart_sum_q[0+:DW] <= restart_base;
@@ -269,36 +267,46 @@ module hce_tap_accum #(
   end
 
   genvar d;
+  genvar w;
   generate
-    for (d = 1; d < ALT_COUNT; d = d + 1) begin : g_chain
-      wire [DW-1:0] load_sum;
-      wire load_over;
-      wire load_under;
-      wire [DW-1:0] restart_sum;
-      wire restart_over;
-      wire restart_under;
+    for (d = 1; d < ALT_COUNT; d = d + 1) begin : g_alt_sum
+      wire [STEP_WIDTH-1:0] step = alt_steps[(d-1)*STEP_WIDTH+:STEP_WIDTH];
+      wire negative = step[STEP_WIDTH-1];
 
-      hce_tap_dsum u_load (
-          .base (load_sum_q[(d-1)*DW+:DW]),
-          .step (chain_step),
-          .sum  (load_sum),
-          .over (load_over),
-          .under(load_under)
-      );
+      // w = 0 sums from the loaded delay, w = 1 from the restart bound
+      for (w = 0; w < 2; w = w + 1) begin : g_base
+        wire [DW-1:0] base = (w == 1) ? restart_base : load_value_q;
+        wire [HW-1:0] high = base[DW-1:STEP_WIDTH];
+        reg [SPLIT:0] low_q;
+        reg [SPLIT-1:0] low_s2_q;
+        reg [MID:0] mid_q;
 
-      hce_tap_dsum u_restart (
-          .base (restart_sum_q[(d-1)*DW+:DW]),
-          .step (chain_step),
-          .sum  (restart_sum),
-          .over (restart_over),
-          .under(restart_under)
-      );
+        always @(posedge clk) begin
+          low_q <= {1'b0, base[SPLIT-1:0]} + {1'b0, step[SPLIT-1:0]};
+          low_s2_q <= low_q[SPLIT-1:0];
+          mid_q <= {1'b0, base[STEP_WIDTH-1:SPLIT]} + {1'b0, step[STEP_WIDTH-1:SPLIT]}
+              + {{MID{1'b0}}, low_q[SPLIT]};
+        end
 
-      always @(posedge clk) begin
-        load_sum_q[d*DW+:DW]    <= load_sum;
-        load_out_q[d]           <= load_out_q[d-1] | load_over | load_under;
-        restart_sum_q[d*DW+:DW] <= restart_sum;
-        restart_out_q[d]        <= restart_out_q[d-1] | restart_over | restart_under;
+        wire up = mid_q[MID] & ~negative;
+        wire down = ~mid_q[MID] & negative;
+        wire over = up & (&high);
+        wire under = down & ~(|high);
+        wire [HW-1:0] high_sum = up ? high + 1'b1 : (down ? high - 1'b1 : high);
+        wire [DW-1:0] sum = over ? DELAY_MAX :
+            (under ? {DW{1'b0}} : {high_sum, mid_q[MID-1:0], low_s2_q});
+
+        if (w == 1) begin : g_restart
+          always @(posedge clk) begin
+            restart_sum_q[d*DW+:DW] <= sum;
+            restart_out_q[d]        <= over | under;
+          end
+        end else begin : g_load
+          always @(posedge clk) begin
+            load_sum_q[d*DW+:DW] <= sum;
+            load_out_q[d]        <= over | under;
+          end
+        end
       end
     end
 

@@ -139,6 +139,9 @@ module hce_tap_coef #(
 
   wire commit = late_apply_q & head_mask_q;
 
+  // The same commit a clock ahead, for the loops to choose their next step
+  wire commit_early = late_apply_early & (read_sel ? mask1_q : mask0_q);
+
   wire rec_load_phase = head_q[HCE_C_LD_PHASE-LOAD_BASE];
   wire rec_load_freq = head_q[HCE_C_LD_FREQ-LOAD_BASE];
   wire rec_load_gain = head_q[HCE_C_LD_GAIN-LOAD_BASE];
@@ -155,39 +158,45 @@ module hce_tap_coef #(
   wire [HCE_LANES*GW-1:0] gain_q_s25;
 
   hce_tap_nco u_nco (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .rec_load_phase(rec_load_phase),
-      .rec_load_freq (rec_load_freq),
-      .rec_phase     (head_q[R_PHASE+:HCE_PHASE_WIDTH]),
-      .rec_freq      (head_q[R_FREQ+:HCE_FREQ_WIDTH]),
-      .commit        (commit),
-      .commit_lane   (late_lane_q),
-      .phase_s25     (phase_s25)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rec_load_phase   (rec_load_phase),
+      .rec_load_freq    (rec_load_freq),
+      .rec_phase        (head_q[R_PHASE+:HCE_PHASE_WIDTH]),
+      .rec_freq         (head_q[R_FREQ+:HCE_FREQ_WIDTH]),
+      .commit           (commit),
+      .commit_lane      (late_lane_q),
+      .commit_early     (commit_early),
+      .commit_lane_early(late_lane_early),
+      .phase_s25        (phase_s25)
   );
 
   hce_tap_gain u_gain_i (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rec_load_gain(rec_load_gain),
-      .rec_target   (head_q[R_GAIN_I+:GW]),
-      .rec_step     (head_q[R_STEP_I+:HCE_GAIN_ACC_WIDTH]),
-      .rec_ramp     (head_q[R_RAMP+:HCE_RAMP_WIDTH]),
-      .commit       (commit),
-      .commit_lane  (late_lane_q),
-      .gain_s25     (gain_i_s25)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rec_load_gain    (rec_load_gain),
+      .rec_target       (head_q[R_GAIN_I+:GW]),
+      .rec_step         (head_q[R_STEP_I+:HCE_GAIN_ACC_WIDTH]),
+      .rec_ramp         (head_q[R_RAMP+:HCE_RAMP_WIDTH]),
+      .commit           (commit),
+      .commit_lane      (late_lane_q),
+      .commit_early     (commit_early),
+      .commit_lane_early(late_lane_early),
+      .gain_s25         (gain_i_s25)
   );
 
   hce_tap_gain u_gain_q (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rec_load_gain(rec_load_gain),
-      .rec_target   (head_q[R_GAIN_Q+:GW]),
-      .rec_step     (head_q[R_STEP_Q+:HCE_GAIN_ACC_WIDTH]),
-      .rec_ramp     (head_q[R_RAMP+:HCE_RAMP_WIDTH]),
-      .commit       (commit),
-      .commit_lane  (late_lane_q),
-      .gain_s25     (gain_q_s25)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rec_load_gain    (rec_load_gain),
+      .rec_target       (head_q[R_GAIN_Q+:GW]),
+      .rec_step         (head_q[R_STEP_Q+:HCE_GAIN_ACC_WIDTH]),
+      .rec_ramp         (head_q[R_RAMP+:HCE_RAMP_WIDTH]),
+      .commit           (commit),
+      .commit_lane      (late_lane_q),
+      .commit_early     (commit_early),
+      .commit_lane_early(late_lane_early),
+      .gain_s25         (gain_q_s25)
   );
 
   // ==========================================================================

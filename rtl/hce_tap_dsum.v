@@ -15,10 +15,7 @@ module hce_tap_dsum (
   /* verilator lint_on UNUSEDPARAM */
 
   parameter STEP_WIDTH = HCE_RATE_WIDTH + HCE_LANE_BITS;
-
   localparam HIGH_WIDTH = HCE_DELAY_WIDTH - STEP_WIDTH;
-  localparam SPLIT = STEP_WIDTH / 2;
-  localparam MID_WIDTH = STEP_WIDTH - SPLIT;
 
   input wire [HCE_DELAY_WIDTH-1:0] base;
   input wire [STEP_WIDTH-1:0] step;
@@ -26,12 +23,9 @@ module hce_tap_dsum (
   output wire over;
   output wire under;
 
-  // Low part, its upper half carry selected
-  wire [SPLIT:0] low_sum = {1'b0, base[SPLIT-1:0]} + {1'b0, step[SPLIT-1:0]};
-  wire [MID_WIDTH:0] mid_sum0 = {1'b0, base[STEP_WIDTH-1:SPLIT]} + {1'b0, step[STEP_WIDTH-1:SPLIT]};
-  wire [MID_WIDTH:0] mid_sum1 = {1'b0, base[STEP_WIDTH-1:SPLIT]} + {1'b0, step[STEP_WIDTH-1:SPLIT]} + 1'b1;
-  wire [MID_WIDTH:0] mid_sum = low_sum[SPLIT] ? mid_sum1 : mid_sum0;
-  wire carry = mid_sum[MID_WIDTH];
+  // Low part
+  wire [STEP_WIDTH:0] low_sum = {1'b0, base[STEP_WIDTH-1:0]} + {1'b0, step};
+  wire carry = low_sum[STEP_WIDTH];
   wire negative = step[STEP_WIDTH-1];
 
   // High part, carry selected
@@ -46,7 +40,6 @@ module hce_tap_dsum (
   assign over = up & (&high);
   assign under = down & ~(|high);
   assign sum   = over ? {HCE_DELAY_WIDTH{1'b1}} :
-                 (under ? {HCE_DELAY_WIDTH{1'b0}} :
-                  {high_sum, mid_sum[MID_WIDTH-1:0], low_sum[SPLIT-1:0]});
+                 (under ? {HCE_DELAY_WIDTH{1'b0}} : {high_sum, low_sum[STEP_WIDTH-1:0]});
 
 endmodule

@@ -11,6 +11,8 @@ module hce_tap_gain (
     rec_ramp,
     commit,
     commit_lane,
+    commit_early,
+    commit_lane_early,
     gain_s25
 );
 
@@ -35,6 +37,8 @@ module hce_tap_gain (
   input wire [RW-1:0] rec_ramp;
   input wire commit;
   input wire [HCE_LANE_BITS-1:0] commit_lane;
+  input wire commit_early;
+  input wire [HCE_LANE_BITS-1:0] commit_lane_early;
   output reg [HCE_LANES*GW-1:0] gain_s25;
 
   // Ramp lanes among the four of a clock
@@ -56,23 +60,6 @@ module hce_tap_gain (
     input [AW-1:0] value;
     begin
       times4 = value << 2;
-    end
-  endfunction
-
-  // Sum with its upper half carry selected, to halve the carry chain
-  localparam HALF = AW / 2;
-
-  function [AW-1:0] add_split;
-    input [AW-1:0] a;
-    input [AW-1:0] b;
-    reg [HALF:0] low;
-    reg [AW-HALF-1:0] high0;
-    reg [AW-HALF-1:0] high1;
-    begin
-      low       = {1'b0, a[HALF-1:0]} + {1'b0, b[HALF-1:0]};
-      high0     = a[AW-1:HALF] + b[AW-1:HALF];
-      high1     = a[AW-1:HALF] + b[AW-1:HALF] + 1'b1;
-      add_split = {low[HALF] ? high1 : high0, low[HALF-1:0]};
     end
   endfunction
 
@@ -107,7 +94,9 @@ module hce_tap_gain (
   // Every step sum takes two clocks, the low half and its carry first, so
   // that no stage holds a whole carry chain. The operands hold still while
   // the record waits in the queue.
-  localparam SUMS = 6;
+  localparam SUMS = 10;
+  wire [AW-1:0] target_level = {target_q, {FRAC_DROP{1'b0}}};
+  localparam HALF = AW / 2;
 
   wire [SUMS*AW-1:0] sum_a;
   wire [SUMS*AW-1:0] sum_b;
@@ -121,9 +110,20 @@ module hce_tap_gain (
   wire [AW-1:0] ramped_step3_q;
   wire [AW-1:0] ramped_step1_q;
 
-  assign sum_a = {step_q, step3_q, times2(step_q), step_q, step_q, rec_step};
+  assign sum_a = {{4{target_level}}, step_q, step3_q, times2(step_q), step_q, step_q, rec_step};
 
-  assign sum_b = {next_step3_q, rec_step, rec_step, times2(rec_step), rec_step, times2(rec_step)};
+  assign sum_b = {
+    times4(rec_step),
+    next_step3_q,
+    times2(rec_step),
+    rec_step,
+    next_step3_q,
+    rec_step,
+    rec_step,
+    times2(rec_step),
+    rec_step,
+    times2(rec_step)
+  };
 
   genvar i;
   generate
@@ -150,61 +150,61 @@ module hce_tap_gain (
 
   wire [AW-1:0] ramped_step2 = times2(step_1_1_q);
 
-  // target_sum_q[d] is T + d * ST', summed one step a clock
-  wire [AW-1:0] target_level = {target_q, {FRAC_DROP{1'b0}}};
-  reg [ALT_COUNT*AW-1:0] target_sum_q;
+  // target_sum_q[d] is T + d * ST'
+  reg [AW-1:0] target_base_q;
+  wire [ALT_COUNT*AW-1:0] target_sum_q = {sum_q[6*AW+:HCE_LANES*AW], target_base_q};
 
   always @(posedge clk) begin
-    target_sum_q[0+:AW] <= target_level;
+    target_base_q <= target_level;
   end
-
-  genvar d;
-  generate
-    for (d = 1; d < ALT_COUNT; d = d + 1) begin : g_target
-      always @(posedge clk) begin
-        target_sum_q[d*AW+:AW] <= add_split(target_sum_q[(d-1)*AW+:AW], rec_step);
-      end
-    end
-  endgenerate
 
   // ==========================================================================
   // Ramp loop
   // ==========================================================================
-  // The commit pulse, the lane and the ramp state select among finished sums.
   wire load = commit & rec_load_gain;
   wire running = |remain_q[RW-1:HCE_LANE_BITS];
   wire ramped = running | (remain_q[HCE_LANE_BITS-1:0] > commit_lane);
-  wire [HCE_LANE_BITS-1:0] remain_lanes = -commit_lane;
-  wire [HCE_LANE_BITS:0] remain = (commit_lane == 2'd0) ? HCE_LANES : {1'b0, remain_lanes};
-
-  wire [HCE_LANES*AW-1:0] ramped_steps = {
-    ramped_step3_q, ramped_step2, ramped_step1_q, times4(rec_step)
-  };
-  wire [AW-1:0] run_sum = add_split(level_q, times4(step_q));
-
-  // One-hot selects, so that a single and-or level follows the sums
-  wire [HCE_LANES-1:0] lane_hot = {{(HCE_LANES - 1) {1'b0}}, 1'b1} << commit_lane;
-  wire sel_run = ~load;
-  wire sel_target = load & ~ramped;
-  wire [HCE_LANES-1:0] sel_ramped = {HCE_LANES{load & ramped}} & lane_hot;
-  wire [AW-1:0] target_loop = target_sum_q[remain*AW+:AW];
-
-  reg [AW-1:0] level_next;
-  integer lane_index;
-
-  always @* begin
-    level_next = ({AW{sel_run}} & run_sum) | ({AW{sel_target}} & target_loop);
-    for (lane_index = 0; lane_index < HCE_LANES; lane_index = lane_index + 1) begin
-      level_next = level_next |
-          ({AW{sel_ramped[lane_index]}} & add_split(level_q, ramped_steps[lane_index*AW+:AW]));
-    end
-  end
 
   // Ramp samples left after this clock
-  wire [  RW:0] ramp_end = {1'b0, rec_ramp} + {{(RW + 1 - HCE_LANE_BITS) {1'b0}}, commit_lane};
+  wire [RW:0] ramp_end = {1'b0, rec_ramp} + {{(RW + 1 - HCE_LANE_BITS) {1'b0}}, commit_lane};
   wire [RW-1:0] ramp_left = ramp_end[RW-1:0] - HCE_LANES;
   wire [RW-1:0] remain_after_run = running ? remain_q - HCE_LANES : {RW{1'b0}};
   wire [RW-1:0] remain_after_load = (|ramp_end[RW:HCE_LANE_BITS]) ? ramp_left : {RW{1'b0}};
+  wire [RW-1:0] remain_next = load ? remain_after_load : remain_after_run;
+
+  // The step or the target value of the next clock is chosen a clock ahead
+  // from the early copy of the commit, so the loop holds one sum and one
+  // choice. The ramp state of the next clock is remain_next.
+  wire [HCE_LANES*AW-1:0] ramped_steps = {
+    ramped_step3_q, ramped_step2, ramped_step1_q, times4(rec_step)
+  };
+  wire [HCE_LANE_BITS-1:0] early_remain_lanes = -commit_lane_early;
+  wire [HCE_LANE_BITS:0] early_remain =
+      (commit_lane_early == 2'd0) ? HCE_LANES : {1'b0, early_remain_lanes};
+  wire load_early = commit_early & rec_load_gain;
+  wire ramped_early = (|remain_next[RW-1:HCE_LANE_BITS]) |
+      (remain_next[HCE_LANE_BITS-1:0] > commit_lane_early);
+  wire [AW-1:0] run_step = load ? rec_step : step_q;
+
+  reg [AW-1:0] loop_step_q;
+  reg loop_target_q;
+  reg [AW-1:0] loop_value_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_step_q   <= {AW{1'b0}};
+      loop_target_q <= 1'b0;
+    end else begin
+      loop_step_q   <= load_early ? ramped_steps[commit_lane_early*AW+:AW] : times4(run_step);
+      loop_target_q <= load_early & ~ramped_early;
+    end
+  end
+
+  always @(posedge clk) begin
+    loop_value_q <= target_sum_q[early_remain*AW+:AW];
+  end
+
+  wire [AW-1:0] level_next = loop_target_q ? loop_value_q : level_q + loop_step_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,14 +214,12 @@ module hce_tap_gain (
       target_q <= {GW{1'b0}};
       remain_q <= {RW{1'b0}};
     end else begin
-      level_q <= level_next;
+      level_q  <= level_next;
+      remain_q <= remain_next;
       if (load) begin
         step_q   <= rec_step;
         step3_q  <= next_step3_q;
         target_q <= rec_target;
-        remain_q <= remain_after_load;
-      end else begin
-        remain_q <= remain_after_run;
       end
     end
   end
@@ -263,7 +261,7 @@ module hce_tap_gain (
   genvar pair;
   generate
     for (pair = 0; pair < PAIR_COUNT; pair = pair + 1) begin : g_pair
-      wire [AW-1:0] sum = add_split(level_q, pair_steps[pair*AW+:AW]);
+      wire [AW-1:0] sum = level_q + pair_steps[pair*AW+:AW];
       wire unused_fraction = &{1'b0, sum[FRAC_DROP-1:0]};
 
       always @(posedge clk) begin

@@ -11,6 +11,8 @@ module hce_tap_nco (
     rec_freq,
     commit,
     commit_lane,
+    commit_early,
+    commit_lane_early,
     phase_s25
 );
 
@@ -32,6 +34,8 @@ module hce_tap_nco (
   input wire [HCE_FREQ_WIDTH-1:0] rec_freq;
   input wire commit;
   input wire [HCE_LANE_BITS-1:0] commit_lane;
+  input wire commit_early;
+  input wire [HCE_LANE_BITS-1:0] commit_lane_early;
   output reg [HCE_LANES*ANGLE_WIDTH-1:0] phase_s25;
 
   function [PW-1:0] times2;
@@ -45,23 +49,6 @@ module hce_tap_nco (
     input [PW-1:0] value;
     begin
       times4 = value << 2;
-    end
-  endfunction
-
-  // Sum with its upper half carry selected, to halve the carry chain
-  localparam HALF = PW / 2;
-
-  function [PW-1:0] add_split;
-    input [PW-1:0] a;
-    input [PW-1:0] b;
-    reg [HALF:0] low;
-    reg [PW-HALF-1:0] high0;
-    reg [PW-HALF-1:0] high1;
-    begin
-      low       = {1'b0, a[HALF-1:0]} + {1'b0, b[HALF-1:0]};
-      high0     = a[PW-1:HALF] + b[PW-1:HALF];
-      high1     = a[PW-1:HALF] + b[PW-1:HALF] + 1'b1;
-      add_split = {low[HALF] ? high1 : high0, low[HALF-1:0]};
     end
   endfunction
 
@@ -92,7 +79,8 @@ module hce_tap_nco (
   // Every step sum takes two clocks, the low half and its carry first, so
   // that no stage holds a whole carry chain. The operands hold still while
   // the record waits in the queue.
-  localparam SUMS = 6;
+  localparam SUMS = 10;
+  localparam HALF = PW / 2;
 
   wire [SUMS*PW-1:0] sum_a;
   wire [SUMS*PW-1:0] sum_b;
@@ -106,10 +94,19 @@ module hce_tap_nco (
   wire [PW-1:0] commit_step3_q;
   wire [PW-1:0] commit_step1_q;
 
-  assign sum_a = {freq_q, freq3_q, times2(freq_q), freq_q, freq_q, rec_freq};
+  assign sum_a = {{4{rec_phase}}, freq_q, freq3_q, times2(freq_q), freq_q, freq_q, rec_freq};
 
   assign sum_b = {
-    next_freq3_q, next_freq_q, next_freq_q, times2(next_freq_q), next_freq_q, times2(rec_freq)
+    times4(next_freq_q),
+    next_freq3_q,
+    times2(next_freq_q),
+    next_freq_q,
+    next_freq3_q,
+    next_freq_q,
+    next_freq_q,
+    times2(next_freq_q),
+    next_freq_q,
+    times2(rec_freq)
   };
 
   genvar i;
@@ -142,50 +139,46 @@ module hce_tap_nco (
 
   wire [PW-1:0] commit_step2 = times2(step_1_1_q);
 
-  // load_q[d] is P' + d * F', summed one step a clock
-  reg [ALT_COUNT*PW-1:0] load_q;
+  // load_q[d] is P' + d * F'
+  reg [PW-1:0] load_base_q;
+  wire [ALT_COUNT*PW-1:0] load_q = {sum_q[6*PW+:HCE_LANES*PW], load_base_q};
 
   always @(posedge clk) begin
-    load_q[0+:PW] <= rec_phase;
+    load_base_q <= rec_phase;
   end
-
-  genvar d;
-  generate
-    for (d = 1; d < ALT_COUNT; d = d + 1) begin : g_load
-      always @(posedge clk) begin
-        load_q[d*PW+:PW] <= add_split(load_q[(d-1)*PW+:PW], next_freq_q);
-      end
-    end
-  endgenerate
 
   // ==========================================================================
   // Phase loop
   // ==========================================================================
-  // The commit pulse and lane select among finished sums only.
+  // The step and the load of the next clock are chosen a clock ahead from the
+  // early copy of the commit, so the loop holds one sum and one choice.
   wire [HCE_LANES*PW-1:0] commit_steps = {
     commit_step3_q, commit_step2, commit_step1_q, times4(next_freq_q)
   };
-  wire [PW-1:0] run_sum = add_split(phase_q, times4(freq_q));
-  wire [HCE_LANE_BITS-1:0] remain_lanes = -commit_lane;
-  wire [HCE_LANE_BITS:0] remain = (commit_lane == 2'd0) ? HCE_LANES : {1'b0, remain_lanes};
+  wire [HCE_LANE_BITS-1:0] early_remain_lanes = -commit_lane_early;
+  wire [HCE_LANE_BITS:0] early_remain =
+      (commit_lane_early == 2'd0) ? HCE_LANES : {1'b0, early_remain_lanes};
+  wire [PW-1:0] run_freq = commit ? next_freq_q : freq_q;
 
-  // One-hot selects, so that a single and-or level follows the sums
-  wire [HCE_LANES-1:0] lane_hot = {{(HCE_LANES - 1) {1'b0}}, 1'b1} << commit_lane;
-  wire sel_run = ~commit;
-  wire sel_load = commit & rec_load_phase;
-  wire [HCE_LANES-1:0] sel_commit = {HCE_LANES{commit & ~rec_load_phase}} & lane_hot;
-  wire [PW-1:0] load_loop = load_q[remain*PW+:PW];
+  reg [PW-1:0] loop_step_q;
+  reg loop_load_q;
+  reg [PW-1:0] loop_value_q;
 
-  reg [PW-1:0] phase_next;
-  integer lane_index;
-
-  always @* begin
-    phase_next = ({PW{sel_run}} & run_sum) | ({PW{sel_load}} & load_loop);
-    for (lane_index = 0; lane_index < HCE_LANES; lane_index = lane_index + 1) begin
-      phase_next = phase_next |
-          ({PW{sel_commit[lane_index]}} & add_split(phase_q, commit_steps[lane_index*PW+:PW]));
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_step_q <= {PW{1'b0}};
+      loop_load_q <= 1'b0;
+    end else begin
+      loop_step_q <= commit_early ? commit_steps[commit_lane_early*PW+:PW] : times4(run_freq);
+      loop_load_q <= commit_early & rec_load_phase;
     end
   end
+
+  always @(posedge clk) begin
+    loop_value_q <= load_q[early_remain*PW+:PW];
+  end
+
+  wire [PW-1:0] phase_next = loop_load_q ? loop_value_q : phase_q + loop_step_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -236,7 +229,7 @@ module hce_tap_nco (
   genvar pair;
   generate
     for (pair = 0; pair < PAIR_COUNT; pair = pair + 1) begin : g_pair
-      wire [PW-1:0] sum = add_split(phase_q, pair_steps[pair*PW+:PW]);
+      wire [PW-1:0] sum = phase_q + pair_steps[pair*PW+:PW];
       wire unused_fraction = &{1'b0, sum[FRAC_DROP-1:0]};
 
       always @(posedge clk) begin
