@@ -198,6 +198,93 @@ The commit clock may use values precomputed while the commit is pending, and
 the result must equal the interface specification in every case, including a
 commit that loads a delay at a clamp bound.
 
+Commit handling
+~~~~~~~~~~~~~~~
+
+The commit pulse and lane reach every tap through a wide fan-out, so they only
+select among finished sums. In the clock of a loop, every value that the
+commit can need is summed from the loop state in parallel. For the delay
+accumulator with state A (lane 0 of clock m), old rate R and new rate R', lane
+k under commit lane j is A + k R for k < j and A + j R + (k - j) R' from j
+onwards. The ten pairs j <= k of these sums, each a 53-bit sum saturated like
+the loop, are registered at E(m + 3), and the next clock only selects among
+them. A commit that loads a delay D gives D + d R' instead, and one whose
+A + j R clamps restarts from the bound that was hit, which gives the bound
+plus d R'. Both are precomputed for d = 0 to 4, each sum over three clocks.
+The loop itself selects among A + 4 R, A + j R + (4 - j) R' for the four
+commit lanes, and the precomputed value for d = 4 - j.
+
+Whether A + j R clamps is predicted a clock ahead from the sum of the
+previous A and (4 + j) R, which needs the clock before a commit to run on the
+same rate. This holds because commits are at least COMMIT_LEAD / 4 = 16
+clocks apart.
+
+The record fields that these sums use are captured while ``seq_pend_valid``
+is high, and all values derived from them settle in seven clocks, within the
+eight clocks for which the sequencer holds the record stable. Every sum of
+steps takes two clocks, the low half and its carry first. HCE_LAT_APPLY
+therefore stays at 2.
+
+The NCO and the two gain ramps use the same scheme for their lanes, on their
+delayed copy of the record. Lane k of the NCO is P + j F + (k - j) F', or
+P' + d F' after a phase load. Lane k of a gain ramp is L + j S + (k - j) S'
+when the old ramp is still running at lane j, and T + d S' from the old
+target T when it has ended. Only the top 16 bits of a lane sum are
+registered. The delayed commit is known a clock ahead inside the unit, so
+these two loops register the step or the load value of the next clock in
+advance and hold one sum and one choice.
+
+Pipeline
+~~~~~~~~
+
+The delay path is registered as listed in the following table.
+
+==========  ====================================================================
+Edge        Registered
+==========  ====================================================================
+E(m + 2)    ``seq_apply`` and ``seq_apply_lane``, in hce_seq
+E(m + 3)    accumulator, predicted clamp flags, the ten lane sums, commit lane
+            and load selects, Array offsets of each lane
+E(m + 4)    lane delays and lane clamp flags
+E(m + 5)    integer delay and fraction of each output, with the Array offset
+E(m + 6)    ``tc_row`` from the first lane of the new set, in the output with
+            the larger delay
+E(m + 7)    window offsets, modulo 64
+E(m + 11)   ``tc_sel``, ``tc_offset`` and ``tc_mu``, through delay lines
+==========  ====================================================================
+
+The NCO and gain loops run LATE = HCE_LAT_ROW + HCE_LAT_MEM + HCE_LAT_FARROW -
+7 - (HCE_LAT_APPLY + 1) clocks behind the commit pulse, 21 with the present
+budget, from a two-entry queue of captured records. The coefficient path is
+registered as listed in the following table, whose edges hold for
+HCE_LAT_FARROW = 20 and move with it.
+
+==========  ====================================================================
+Edge        Registered
+==========  ====================================================================
+E(m + 23)   delayed commit pulse and lane, head of the record queue, next loop
+            steps
+E(m + 24)   NCO and gain loops, their lane sums and selects, ramp flags
+E(m + 25)   lane phases and gains, enable and Array phase offsets of each lane
+E(m + 26)   angle rounded to 12 bits
+E(m + 27)   quadrant and folded table index, gains
+E(m + 28)   sine and cosine magnitudes, gains with the quadrant signs (17 bits)
+E(m + 29)   partial products, each magnitude split at bit 9
+E(m + 30)   real and imaginary parts, low and high halves apart
+E(m + 31)   ``tc_coef``, rounded
+==========  ====================================================================
+
+The quadrant signs are put on the gains before the products, so that no
+product needs a negation after it. Each 16 x 18 product is taken as two
+partial products in one clock and summed in the next two, as the combiner
+does.
+
+Elaboration fails unless 8 <= LATE <= 30. The record copy and its
+precompute need 8 clocks before the delayed commit, and the queue must drain
+before a third commit, which comes no sooner than 32 clocks after the first.
+HCE_LAT_FARROW can therefore drop to 7 clocks. The unit testbench passes with
+HCE_LAT_FARROW set to 14 and to 7.
+
 hce_delay_mem
 -------------
 
