@@ -363,9 +363,9 @@ module hce_tap_accum #(
     end
   endgenerate
 
-  // Clamp of A + j * R, predicted a clock ahead from A - 4 * R. Commits are
-  // always more than one clock apart, so the clock before a commit runs on
-  // the same rate.
+  // Clamp of A + j * R, predicted a clock ahead as the clamp of the previous
+  // A plus (4 + j) * R. Commits are always more than one clock apart, so the
+  // clock before a commit runs on the same rate.
   reg [HCE_LANES-1:1] lead_out_q;
   wire [HCE_LANES-1:1] lead_out_next;
   wire [(HCE_LANES-1)*LEAD_WIDTH-1:0] lead_steps = {rate7_q, rate6_q, rate5_q};
