@@ -266,18 +266,22 @@ E(m + 23)   delayed commit pulse and lane, head of the record queue, next loop
             steps
 E(m + 24)   NCO and gain loops, their lane sums and selects, ramp flags
 E(m + 25)   lane phases and gains, enable and Array phase offsets of each lane
-E(m + 26)   angle rounded to 12 bits
-E(m + 27)   quadrant and folded table index, gains
-E(m + 28)   sine and cosine magnitudes, gains with the quadrant signs (17 bits)
-E(m + 29)   partial products, each magnitude split at bit 9
+E(m + 26)   quadrant and folded table index of the angle rounded to 12 bits
+E(m + 27)   sine and cosine magnitudes and signs, gI + gQ
+E(m + 28)   product operands, with the quadrant signs on the gains
+E(m + 29)   partial products, each operand split at bit 9
 E(m + 30)   real and imaginary parts, low and high halves apart
 E(m + 31)   ``tc_coef``, rounded
 ==========  ====================================================================
 
-The quadrant signs are put on the gains before the products, so that no
-product needs a negation after it. Each 16 x 18 product is taken as two
-partial products in one clock and summed in the next two, as the combiner
-does.
+The coefficient is formed from three products, cI = k1 - k3 and
+cQ = k1 + k2 with k1 = C (gI + gQ), k2 = gI (S - C) and k3 = gQ (S + C), so
+that every sine, cosine and gain operand feeds a single product. S - C and
+S + C are the sum or the difference of the table magnitudes, and the
+quadrant signs are put on the gains, so that no product needs a negation
+after it. The sums are exact, so the result equals the four-product form of
+the interface specification. Each product is taken as two partial products
+in one clock and summed in the next two, as the combiner does.
 
 Elaboration fails unless 8 <= LATE <= 30. The record copy and its
 precompute need 8 clocks before the delayed commit, and the queue must drain

@@ -46,7 +46,7 @@ module hce_tap_coef #(
 
   // Pipeline edges after the loop
   localparam GAIN_EDGE = 25;
-  localparam SIGN_EDGE = 27;
+  localparam ROTATE_GAIN_EDGE = 26;
   localparam ENABLE_EDGE = 30;
 
   input wire clk;
@@ -261,16 +261,16 @@ module hce_tap_coef #(
   // ==========================================================================
   // Gain and enable alignment
   // ==========================================================================
-  wire [2*HCE_LANES*GW-1:0] gain_s27;
+  wire [2*HCE_LANES*GW-1:0] gain_s26;
   wire [     HCE_LANES-1:0] enable_s30;
 
   hce_tap_pipe #(
       .WIDTH (2 * HCE_LANES * GW),
-      .STAGES(SIGN_EDGE - GAIN_EDGE)
+      .STAGES(ROTATE_GAIN_EDGE - GAIN_EDGE)
   ) u_gain_pipe (
       .clk (clk),
       .din ({gain_q_s25, gain_i_s25}),
-      .dout(gain_s27)
+      .dout(gain_s26)
   );
 
   hce_tap_pipe #(
@@ -294,8 +294,8 @@ module hce_tap_coef #(
             .clk        (clk),
             .phase_s25  (phase_s25[lane*PO+:PO]),
             .poffset_s25(poffset_s25[ELEMENT*PO+:PO]),
-            .gain_i_s27 (gain_s27[lane*GW+:GW]),
-            .gain_q_s27 (gain_s27[(HCE_LANES+lane)*GW+:GW]),
+            .gain_i_s26 (gain_s26[lane*GW+:GW]),
+            .gain_q_s26 (gain_s26[(HCE_LANES+lane)*GW+:GW]),
             .enable_s30 (enable_s30[lane]),
             .coef_s31   (coef_s31[ELEMENT*2*CW+:2*CW])
         );
