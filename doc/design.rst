@@ -279,8 +279,8 @@ cQ = k1 + k2 with k1 = C (gI + gQ), k2 = gI (S - C) and k3 = gQ (S + C), so
 that every sine, cosine and gain operand feeds a single product. S - C and
 S + C are the sum or the difference of the table magnitudes, and the
 quadrant signs are put on the gains, so that no product needs a negation
-after it. The sums are exact, so the result equals the four-product form of
-the interface specification. Each product is taken as two partial products
+after it. The sums are exact, so the result equals cI and cQ as the
+interface specification defines them. Each product is taken as two partial products
 in one clock and summed in the next two, as the combiner does.
 
 Elaboration fails unless 8 <= LATE <= 30. The record copy and its
