@@ -14,7 +14,7 @@ module hce_tap_dsum (
   `include "hce_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam STEP_WIDTH = HCE_RATE_WIDTH + HCE_LANE_BITS;
+  parameter STEP_WIDTH = HCE_RATE_WIDTH + HCE_LANE_BITS;
   localparam HIGH_WIDTH = HCE_DELAY_WIDTH - STEP_WIDTH;
 
   input wire [HCE_DELAY_WIDTH-1:0] base;

@@ -11,6 +11,8 @@ module hce_tap_gain (
     rec_ramp,
     commit,
     commit_lane,
+    commit_early,
+    commit_lane_early,
     gain_s25
 );
 
@@ -21,8 +23,11 @@ module hce_tap_gain (
   localparam AW = HCE_GAIN_ACC_WIDTH;
   localparam GW = HCE_GAIN_WIDTH;
   localparam RW = HCE_RAMP_WIDTH;
+  localparam FRAC_DROP = AW - GW;
   localparam COUNT_WIDTH = HCE_LANE_BITS + 1;
   localparam [COUNT_WIDTH-1:0] ALL_LANES = HCE_LANES;
+  localparam ALT_COUNT = HCE_LANES + 1;
+  localparam PAIR_COUNT = 10;
 
   input wire clk;
   input wire rst_n;
@@ -32,6 +37,8 @@ module hce_tap_gain (
   input wire [RW-1:0] rec_ramp;
   input wire commit;
   input wire [HCE_LANE_BITS-1:0] commit_lane;
+  input wire commit_early;
+  input wire [HCE_LANE_BITS-1:0] commit_lane_early;
   output reg [HCE_LANES*GW-1:0] gain_s25;
 
   // Ramp lanes among the four of a clock
@@ -39,6 +46,29 @@ module hce_tap_gain (
     input [RW-1:0] samples;
     begin
       lane_count = (|samples[RW-1:HCE_LANE_BITS]) ? ALL_LANES : {1'b0, samples[HCE_LANE_BITS-1:0]};
+    end
+  endfunction
+
+  function [AW-1:0] times2;
+    input [AW-1:0] value;
+    begin
+      times2 = value << 1;
+    end
+  endfunction
+
+  function [AW-1:0] times4;
+    input [AW-1:0] value;
+    begin
+      times4 = value << 2;
+    end
+  endfunction
+
+  // Pairs (j, k) of commit lane and lane, as in hce_tap_accum
+  function integer pair_index;
+    input integer first;
+    input integer column;
+    begin
+      pair_index = first * HCE_LANES - (first * (first - 1)) / 2 + column - first;
     end
   endfunction
 
@@ -57,18 +87,75 @@ module hce_tap_gain (
   // ==========================================================================
   // Precompute from the captured record
   // ==========================================================================
-  reg [AW-1:0] next_step3_q;
-  reg [AW-1:0] ramped_step1_q;
-  reg [AW-1:0] ramped_step2_q;
-  reg [AW-1:0] ramped_step3_q;
+  // A commit that finds lane j on the old ramp starts the new ramp from
+  // L + j * ST, so lane k from j onwards is L + j * ST + (k - j) * ST'. One
+  // that finds the old ramp ended starts from the old target T, and lane k
+  // is T + (k - j) * ST'.
+  // Every step sum takes two clocks, the low half and its carry first, so
+  // that no stage holds a whole carry chain. The operands hold still while
+  // the record waits in the queue.
+  localparam SUMS = 10;
+  wire [AW-1:0] target_level = {target_q, {FRAC_DROP{1'b0}}};
+  localparam HALF = AW / 2;
 
-  // Advance over a commit clock that finds lane j on the old ramp,
-  // j * ST + (4 - j) * ST'
+  wire [SUMS*AW-1:0] sum_a;
+  wire [SUMS*AW-1:0] sum_b;
+  reg [SUMS*(HALF+1)-1:0] sum_low_q;
+  reg [SUMS*AW-1:0] sum_q;
+
+  wire [AW-1:0] next_step3_q;
+  wire [AW-1:0] step_1_1_q;
+  wire [AW-1:0] step_1_2_q;
+  wire [AW-1:0] step_2_1_q;
+  wire [AW-1:0] ramped_step3_q;
+  wire [AW-1:0] ramped_step1_q;
+
+  assign sum_a = {{4{target_level}}, step_q, step3_q, times2(step_q), step_q, step_q, rec_step};
+
+  assign sum_b = {
+    times4(rec_step),
+    next_step3_q,
+    times2(rec_step),
+    rec_step,
+    next_step3_q,
+    rec_step,
+    rec_step,
+    times2(rec_step),
+    rec_step,
+    times2(rec_step)
+  };
+
+  genvar i;
+  generate
+    for (i = 0; i < SUMS; i = i + 1) begin : g_sum
+      wire [AW-1:0] a = sum_a[i*AW+:AW];
+      wire [AW-1:0] b = sum_b[i*AW+:AW];
+      wire [HALF:0] low = sum_low_q[i*(HALF+1)+:HALF+1];
+      wire [AW-HALF-1:0] carry = {{(AW - HALF - 1) {1'b0}}, low[HALF]};
+
+      always @(posedge clk) begin
+        sum_low_q[i*(HALF+1)+:HALF+1] <= {1'b0, a[HALF-1:0]} + {1'b0, b[HALF-1:0]};
+        sum_q[i*AW+:AW]               <= {a[AW-1:HALF] + b[AW-1:HALF] + carry, low[HALF-1:0]};
+      end
+    end
+  endgenerate
+
+  // 3 ST' settles first and feeds ST + 3 ST'
+  assign next_step3_q = sum_q[0*AW+:AW];
+  assign step_1_1_q = sum_q[1*AW+:AW];
+  assign step_1_2_q = sum_q[2*AW+:AW];
+  assign step_2_1_q = sum_q[3*AW+:AW];
+  assign ramped_step3_q = sum_q[4*AW+:AW];
+  assign ramped_step1_q = sum_q[5*AW+:AW];
+
+  wire [AW-1:0] ramped_step2 = times2(step_1_1_q);
+
+  // target_sum_q[d] is T + d * ST'
+  reg [AW-1:0] target_base_q;
+  wire [ALT_COUNT*AW-1:0] target_sum_q = {sum_q[6*AW+:HCE_LANES*AW], target_base_q};
+
   always @(posedge clk) begin
-    next_step3_q   <= rec_step + {rec_step[AW-2:0], 1'b0};
-    ramped_step1_q <= step_q + next_step3_q;
-    ramped_step2_q <= {step_q[AW-2:0] + rec_step[AW-2:0], 1'b0};
-    ramped_step3_q <= step3_q + rec_step;
+    target_base_q <= target_level;
   end
 
   // ==========================================================================
@@ -77,49 +164,47 @@ module hce_tap_gain (
   wire load = commit & rec_load_gain;
   wire running = |remain_q[RW-1:HCE_LANE_BITS];
   wire ramped = running | (remain_q[HCE_LANE_BITS-1:0] > commit_lane);
-  wire [AW-1:0] target_level = {target_q, {(AW - GW) {1'b0}}};
-
-  reg [AW-1:0] lead_step;
-  reg [AW-1:0] ramped_step;
-  reg [AW-1:0] target_step;
-
-  always @* begin
-    case (commit_lane)
-      2'd0: begin
-        lead_step   = {AW{1'b0}};
-        ramped_step = {rec_step[AW-3:0], 2'b00};
-        target_step = {rec_step[AW-3:0], 2'b00};
-      end
-      2'd1: begin
-        lead_step   = step_q;
-        ramped_step = ramped_step1_q;
-        target_step = next_step3_q;
-      end
-      2'd2: begin
-        lead_step   = {step_q[AW-2:0], 1'b0};
-        ramped_step = ramped_step2_q;
-        target_step = {rec_step[AW-2:0], 1'b0};
-      end
-      default: begin
-        lead_step   = step3_q;
-        ramped_step = ramped_step3_q;
-        target_step = rec_step;
-      end
-    endcase
-  end
-
-  wire [AW-1:0] loop_base = (load & ~ramped) ? target_level : level_q;
-  wire [AW-1:0] loop_step = ~load ? {step_q[AW-3:0], 2'b00} : (ramped ? ramped_step : target_step);
-  wire [AW-1:0] level_next = loop_base + loop_step;
-
-  // Start value G0 at the commit sample
-  wire [AW-1:0] start_level = ramped ? level_q + lead_step : target_level;
 
   // Ramp samples left after this clock
-  wire [  RW:0] ramp_end = {1'b0, rec_ramp} + {{(RW + 1 - HCE_LANE_BITS) {1'b0}}, commit_lane};
+  wire [RW:0] ramp_end = {1'b0, rec_ramp} + {{(RW + 1 - HCE_LANE_BITS) {1'b0}}, commit_lane};
   wire [RW-1:0] ramp_left = ramp_end[RW-1:0] - HCE_LANES;
   wire [RW-1:0] remain_after_run = running ? remain_q - HCE_LANES : {RW{1'b0}};
   wire [RW-1:0] remain_after_load = (|ramp_end[RW:HCE_LANE_BITS]) ? ramp_left : {RW{1'b0}};
+  wire [RW-1:0] remain_next = load ? remain_after_load : remain_after_run;
+
+  // The step or the target value of the next clock is chosen a clock ahead
+  // from the early copy of the commit, so the loop holds one sum and one
+  // choice. The ramp state of the next clock is remain_next.
+  wire [HCE_LANES*AW-1:0] ramped_steps = {
+    ramped_step3_q, ramped_step2, ramped_step1_q, times4(rec_step)
+  };
+  wire [HCE_LANE_BITS-1:0] early_remain_lanes = -commit_lane_early;
+  wire [HCE_LANE_BITS:0] early_remain =
+      (commit_lane_early == 2'd0) ? HCE_LANES : {1'b0, early_remain_lanes};
+  wire load_early = commit_early & rec_load_gain;
+  wire ramped_early = (|remain_next[RW-1:HCE_LANE_BITS]) |
+      (remain_next[HCE_LANE_BITS-1:0] > commit_lane_early);
+  wire [AW-1:0] run_step = load ? rec_step : step_q;
+
+  reg [AW-1:0] loop_step_q;
+  reg loop_target_q;
+  reg [AW-1:0] loop_value_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_step_q   <= {AW{1'b0}};
+      loop_target_q <= 1'b0;
+    end else begin
+      loop_step_q   <= load_early ? ramped_steps[commit_lane_early*AW+:AW] : times4(run_step);
+      loop_target_q <= load_early & ~ramped_early;
+    end
+  end
+
+  always @(posedge clk) begin
+    loop_value_q <= target_sum_q[early_remain*AW+:AW];
+  end
+
+  wire [AW-1:0] level_next = loop_target_q ? loop_value_q : level_q + loop_step_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,31 +214,40 @@ module hce_tap_gain (
       target_q <= {GW{1'b0}};
       remain_q <= {RW{1'b0}};
     end else begin
-      level_q <= level_next;
+      level_q  <= level_next;
+      remain_q <= remain_next;
       if (load) begin
         step_q   <= rec_step;
         step3_q  <= next_step3_q;
         target_q <= rec_target;
-        remain_q <= remain_after_load;
-      end else begin
-        remain_q <= remain_after_run;
       end
     end
   end
 
   // ==========================================================================
-  // Lane bases, registered at E(m + 24)
+  // Lane sums and ramp flags, registered at E(m + 24)
   // ==========================================================================
-  reg [           AW-1:0] old_level_s24;
-  reg [           AW-1:0] new_level_s24;
-  reg [           AW-1:0] old_step_s24;
-  reg [           AW-1:0] old_step3_s24;
-  reg [           GW-1:0] old_target_s24;
-  reg [  COUNT_WIDTH-1:0] old_count_s24;
-  reg [  COUNT_WIDTH-1:0] new_count_s24;
+  wire [PAIR_COUNT*AW-1:0] pair_steps = {
+    step3_q,
+    step_2_1_q,
+    times2(step_q),
+    step_1_2_q,
+    step_1_1_q,
+    step_q,
+    next_step3_q,
+    times2(rec_step),
+    rec_step,
+    {AW{1'b0}}
+  };
+
+  reg [PAIR_COUNT*GW-1:0] pair_s24;
+  reg [HCE_LANES*GW-1:0] target_sum_s24;
+  reg [HCE_LANES*GW-1:0] target_s24;
+  reg [HCE_LANES-1:0] new_s24;
+  reg [HCE_LANES-1:0] target_sel_s24;
+  reg [HCE_LANES-1:0] on_ramp_s24;
   reg [HCE_LANE_BITS-1:0] first_s24;
-  reg [    HCE_LANES-1:0] sel_s24;
-  reg [    HCE_LANES-1:0] sel_next;
+  reg [HCE_LANES-1:0] sel_next;
 
   always @* begin
     case (commit_lane)
@@ -164,57 +258,72 @@ module hce_tap_gain (
     endcase
   end
 
+  genvar pair;
+  generate
+    for (pair = 0; pair < PAIR_COUNT; pair = pair + 1) begin : g_pair
+      wire [AW-1:0] sum = level_q + pair_steps[pair*AW+:AW];
+      wire unused_fraction = &{1'b0, sum[FRAC_DROP-1:0]};
+
+      always @(posedge clk) begin
+        pair_s24[pair*GW+:GW] <= sum[AW-1:FRAC_DROP];
+      end
+    end
+  endgenerate
+
+  wire [COUNT_WIDTH-1:0] old_count = lane_count(remain_q);
+  wire [COUNT_WIDTH-1:0] new_count = lane_count(rec_ramp);
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < HCE_LANES; lane = lane + 1) begin : g_lane_flags
+      localparam [HCE_LANE_BITS-1:0] LANE = lane;
+      wire [HCE_LANE_BITS-1:0] distance = LANE - commit_lane;
+      wire is_new = load & ~sel_next[lane];
+      wire [AW-1:0] target_sum = target_sum_q[distance*AW+:AW];
+      wire unused_target_fraction = &{1'b0, target_sum[FRAC_DROP-1:0]};
+
+      always @(posedge clk) begin
+        new_s24[lane] <= is_new;
+        target_sel_s24[lane] <= is_new & ~ramped;
+        target_sum_s24[lane*GW+:GW] <= target_sum[AW-1:FRAC_DROP];
+        target_s24[lane*GW+:GW] <= is_new ? rec_target : target_q;
+        on_ramp_s24[lane] <= is_new ? ({1'b0, distance} < new_count) : ({1'b0, LANE} < old_count);
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    old_level_s24  <= level_q;
-    new_level_s24  <= load ? start_level : level_q;
-    old_step_s24   <= step_q;
-    old_step3_s24  <= step3_q;
-    old_target_s24 <= target_q;
-    old_count_s24  <= lane_count(remain_q);
-    new_count_s24  <= load ? lane_count(rec_ramp) : lane_count(remain_q);
-    first_s24      <= load ? commit_lane : {HCE_LANE_BITS{1'b0}};
-    sel_s24        <= load ? sel_next : {HCE_LANES{1'b0}};
+    first_s24 <= load ? commit_lane : {HCE_LANE_BITS{1'b0}};
   end
 
   // ==========================================================================
   // Lane gains, registered at E(m + 25)
   // ==========================================================================
-  wire [HCE_LANES*(AW-GW)-1:0] lane_fraction;
-
-  genvar lane;
+  genvar j;
   generate
     for (lane = 0; lane < HCE_LANES; lane = lane + 1) begin : g_lane
-      localparam [HCE_LANE_BITS-1:0] LANE = lane;
+      wire [HCE_LANES*GW-1:0] fresh;
+      reg [GW-1:0] level;
 
-      // The state registers already hold the new step and target
-      wire use_old = sel_s24[lane];
-      wire [HCE_LANE_BITS-1:0] multiple = use_old ? LANE : LANE - first_s24;
-      wire [AW-1:0] base = use_old ? old_level_s24 : new_level_s24;
-      wire [AW-1:0] rate = use_old ? old_step_s24 : step_q;
-      wire [AW-1:0] rate3 = use_old ? old_step3_s24 : step3_q;
-      wire [GW-1:0] target = use_old ? old_target_s24 : target_q;
-      wire [COUNT_WIDTH-1:0] count = use_old ? old_count_s24 : new_count_s24;
-      wire on_ramp = {1'b0, multiple} < count;
-      reg [AW-1:0] step;
-      wire [AW-1:0] level = base + step;
-
-      always @* begin
-        case (multiple)
-          2'd0:    step = {AW{1'b0}};
-          2'd1:    step = rate;
-          2'd2:    step = {rate[AW-2:0], 1'b0};
-          default: step = rate3;
-        endcase
+      for (j = 0; j < HCE_LANES; j = j + 1) begin : g_first
+        localparam PAIR = (j <= lane) ? pair_index(j, lane) : pair_index(lane, lane);
+        assign fresh[j*GW+:GW] = pair_s24[PAIR*GW+:GW];
       end
 
-      assign lane_fraction[lane*(AW-GW)+:AW-GW] = level[AW-GW-1:0];
+      always @* begin
+        if (target_sel_s24[lane]) begin
+          level = target_sum_s24[lane*GW+:GW];
+        end else if (new_s24[lane]) begin
+          level = fresh[first_s24*GW+:GW];
+        end else begin
+          level = pair_s24[pair_index(lane, lane)*GW+:GW];
+        end
+      end
 
       always @(posedge clk) begin
-        gain_s25[lane*GW+:GW] <= on_ramp ? level[AW-1:AW-GW] : target;
+        gain_s25[lane*GW+:GW] <= on_ramp_s24[lane] ? level : target_s24[lane*GW+:GW];
       end
     end
   endgenerate
-
-  wire unused_lane_fraction = &{1'b0, lane_fraction};
 
 endmodule

@@ -11,6 +11,8 @@ module hce_tap_nco (
     rec_freq,
     commit,
     commit_lane,
+    commit_early,
+    commit_lane_early,
     phase_s25
 );
 
@@ -20,6 +22,9 @@ module hce_tap_nco (
 
   localparam PW = HCE_PHASE_WIDTH;
   localparam ANGLE_WIDTH = HCE_POFFSET_WIDTH;
+  localparam FRAC_DROP = PW - ANGLE_WIDTH;
+  localparam ALT_COUNT = HCE_LANES + 1;
+  localparam PAIR_COUNT = 10;
 
   input wire clk;
   input wire rst_n;
@@ -29,70 +34,151 @@ module hce_tap_nco (
   input wire [HCE_FREQ_WIDTH-1:0] rec_freq;
   input wire commit;
   input wire [HCE_LANE_BITS-1:0] commit_lane;
+  input wire commit_early;
+  input wire [HCE_LANE_BITS-1:0] commit_lane_early;
   output reg [HCE_LANES*ANGLE_WIDTH-1:0] phase_s25;
+
+  function [PW-1:0] times2;
+    input [PW-1:0] value;
+    begin
+      times2 = value << 1;
+    end
+  endfunction
+
+  function [PW-1:0] times4;
+    input [PW-1:0] value;
+    begin
+      times4 = value << 2;
+    end
+  endfunction
+
+  // Pairs (j, k) of commit lane and lane, as in hce_tap_accum
+  function integer pair_index;
+    input integer first;
+    input integer column;
+    begin
+      pair_index = first * HCE_LANES - (first * (first - 1)) / 2 + column - first;
+    end
+  endfunction
 
   // ==========================================================================
   // Tap state
   // ==========================================================================
-  reg  [PW-1:0] phase_q;
-  reg  [PW-1:0] freq_q;
-  reg  [PW-1:0] freq3_q;
+  reg [PW-1:0] phase_q;
+  reg [PW-1:0] freq_q;
+  reg [PW-1:0] freq3_q;
 
   // ==========================================================================
   // Precompute from the captured record
   // ==========================================================================
-  reg  [PW-1:0] next_freq_q;
-  reg  [PW-1:0] next_freq3_q;
-  reg  [PW-1:0] commit_step1_q;
-  reg  [PW-1:0] commit_step2_q;
-  reg  [PW-1:0] commit_step3_q;
+  // The lane j of a commit and a lane k from j onwards are j * F + (k - j) * F'
+  // from lane 0 of the clock, or P' + (k - j) * F' after a phase load.
+  reg [PW-1:0] next_freq_q;
+  reg [PW-1:0] next_freq3_q;
 
-  wire [PW-1:0] rec_freq3 = rec_freq + {rec_freq[PW-2:0], 1'b0};
+  // Every step sum takes two clocks, the low half and its carry first, so
+  // that no stage holds a whole carry chain. The operands hold still while
+  // the record waits in the queue.
+  localparam SUMS = 10;
+  localparam HALF = PW / 2;
+
+  wire [SUMS*PW-1:0] sum_a;
+  wire [SUMS*PW-1:0] sum_b;
+  reg [SUMS*(HALF+1)-1:0] sum_low_q;
+  reg [SUMS*PW-1:0] sum_q;
+
+  wire [PW-1:0] rec_freq3_q;
+  wire [PW-1:0] step_1_1_q;
+  wire [PW-1:0] step_1_2_q;
+  wire [PW-1:0] step_2_1_q;
+  wire [PW-1:0] commit_step3_q;
+  wire [PW-1:0] commit_step1_q;
+
+  assign sum_a = {{4{rec_phase}}, freq_q, freq3_q, times2(freq_q), freq_q, freq_q, rec_freq};
+
+  assign sum_b = {
+    times4(next_freq_q),
+    next_freq3_q,
+    times2(next_freq_q),
+    next_freq_q,
+    next_freq3_q,
+    next_freq_q,
+    next_freq_q,
+    times2(next_freq_q),
+    next_freq_q,
+    times2(rec_freq)
+  };
+
+  genvar i;
+  generate
+    for (i = 0; i < SUMS; i = i + 1) begin : g_sum
+      wire [PW-1:0] a = sum_a[i*PW+:PW];
+      wire [PW-1:0] b = sum_b[i*PW+:PW];
+      wire [HALF:0] low = sum_low_q[i*(HALF+1)+:HALF+1];
+      wire [PW-HALF-1:0] carry = {{(PW - HALF - 1) {1'b0}}, low[HALF]};
+
+      always @(posedge clk) begin
+        sum_low_q[i*(HALF+1)+:HALF+1] <= {1'b0, a[HALF-1:0]} + {1'b0, b[HALF-1:0]};
+        sum_q[i*PW+:PW]               <= {a[PW-1:HALF] + b[PW-1:HALF] + carry, low[HALF-1:0]};
+      end
+    end
+  endgenerate
+
+  // 3 F' of the record settles first and feeds F + 3 F'
+  assign rec_freq3_q = sum_q[0*PW+:PW];
+  assign step_1_1_q = sum_q[1*PW+:PW];
+  assign step_1_2_q = sum_q[2*PW+:PW];
+  assign step_2_1_q = sum_q[3*PW+:PW];
+  assign commit_step3_q = sum_q[4*PW+:PW];
+  assign commit_step1_q = sum_q[5*PW+:PW];
 
   always @(posedge clk) begin
     next_freq_q  <= rec_load_freq ? rec_freq : freq_q;
-    next_freq3_q <= rec_load_freq ? rec_freq3 : freq3_q;
+    next_freq3_q <= rec_load_freq ? rec_freq3_q : freq3_q;
   end
 
-  // Advance over a commit clock, j * F + (4 - j) * F', or (4 - j) * F' alone
+  wire [PW-1:0] commit_step2 = times2(step_1_1_q);
+
+  // load_q[d] is P' + d * F'
+  reg [PW-1:0] load_base_q;
+  wire [ALT_COUNT*PW-1:0] load_q = {sum_q[6*PW+:HCE_LANES*PW], load_base_q};
+
   always @(posedge clk) begin
-    commit_step1_q <= rec_load_phase ? next_freq3_q : freq_q + next_freq3_q;
-    commit_step2_q <= rec_load_phase ? {next_freq_q[PW-2:0], 1'b0} :
-                                       {freq_q[PW-2:0] + next_freq_q[PW-2:0], 1'b0};
-    commit_step3_q <= rec_load_phase ? next_freq_q : freq3_q + next_freq_q;
+    load_base_q <= rec_phase;
   end
 
   // ==========================================================================
   // Phase loop
   // ==========================================================================
-  reg [PW-1:0] lead_step;
-  reg [PW-1:0] commit_step;
+  // The step and the load of the next clock are chosen a clock ahead from the
+  // early copy of the commit, so the loop holds one sum and one choice.
+  wire [HCE_LANES*PW-1:0] commit_steps = {
+    commit_step3_q, commit_step2, commit_step1_q, times4(next_freq_q)
+  };
+  wire [HCE_LANE_BITS-1:0] early_remain_lanes = -commit_lane_early;
+  wire [HCE_LANE_BITS:0] early_remain =
+      (commit_lane_early == 2'd0) ? HCE_LANES : {1'b0, early_remain_lanes};
+  wire [PW-1:0] run_freq = commit ? next_freq_q : freq_q;
 
-  always @* begin
-    case (commit_lane)
-      2'd0: begin
-        lead_step   = {PW{1'b0}};
-        commit_step = {next_freq_q[PW-3:0], 2'b00};
-      end
-      2'd1: begin
-        lead_step   = freq_q;
-        commit_step = commit_step1_q;
-      end
-      2'd2: begin
-        lead_step   = {freq_q[PW-2:0], 1'b0};
-        commit_step = commit_step2_q;
-      end
-      default: begin
-        lead_step   = freq3_q;
-        commit_step = commit_step3_q;
-      end
-    endcase
+  reg [PW-1:0] loop_step_q;
+  reg loop_load_q;
+  reg [PW-1:0] loop_value_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_step_q <= {PW{1'b0}};
+      loop_load_q <= 1'b0;
+    end else begin
+      loop_step_q <= commit_early ? commit_steps[commit_lane_early*PW+:PW] : times4(run_freq);
+      loop_load_q <= commit_early & rec_load_phase;
+    end
   end
 
-  wire [PW-1:0] loop_base = (commit & rec_load_phase) ? rec_phase : phase_q;
-  wire [PW-1:0] loop_step = commit ? commit_step : {freq_q[PW-3:0], 2'b00};
-  wire [PW-1:0] phase_next = loop_base + loop_step;
-  wire [PW-1:0] new_phase = ~commit ? phase_q : (rec_load_phase ? rec_phase : phase_q + lead_step);
+  always @(posedge clk) begin
+    loop_value_q <= load_q[early_remain*PW+:PW];
+  end
+
+  wire [PW-1:0] phase_next = loop_load_q ? loop_value_q : phase_q + loop_step_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,15 +195,27 @@ module hce_tap_nco (
   end
 
   // ==========================================================================
-  // Lane bases, registered at E(m + 24)
+  // Lane sums, registered at E(m + 24)
   // ==========================================================================
-  reg [           PW-1:0] old_phase_s24;
-  reg [           PW-1:0] new_phase_s24;
-  reg [           PW-1:0] old_freq_s24;
-  reg [           PW-1:0] old_freq3_s24;
+  wire [PAIR_COUNT*PW-1:0] pair_steps = {
+    freq3_q,
+    step_2_1_q,
+    times2(freq_q),
+    step_1_2_q,
+    step_1_1_q,
+    freq_q,
+    next_freq3_q,
+    times2(next_freq_q),
+    next_freq_q,
+    {PW{1'b0}}
+  };
+
+  reg [PAIR_COUNT*ANGLE_WIDTH-1:0] pair_s24;
+  reg [HCE_LANES*ANGLE_WIDTH-1:0] load_s24;
+  reg [HCE_LANES-1:0] new_s24;
+  reg [HCE_LANES-1:0] load_sel_s24;
   reg [HCE_LANE_BITS-1:0] first_s24;
-  reg [    HCE_LANES-1:0] sel_s24;
-  reg [    HCE_LANES-1:0] sel_next;
+  reg [HCE_LANES-1:0] sel_next;
 
   always @* begin
     case (commit_lane)
@@ -128,52 +226,67 @@ module hce_tap_nco (
     endcase
   end
 
+  genvar pair;
+  generate
+    for (pair = 0; pair < PAIR_COUNT; pair = pair + 1) begin : g_pair
+      wire [PW-1:0] sum = phase_q + pair_steps[pair*PW+:PW];
+      wire unused_fraction = &{1'b0, sum[FRAC_DROP-1:0]};
+
+      always @(posedge clk) begin
+        pair_s24[pair*ANGLE_WIDTH+:ANGLE_WIDTH] <= sum[PW-1:FRAC_DROP];
+      end
+    end
+  endgenerate
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < HCE_LANES; lane = lane + 1) begin : g_lane_load
+      localparam [HCE_LANE_BITS-1:0] LANE = lane;
+      wire [HCE_LANE_BITS-1:0] distance = LANE - commit_lane;
+      wire is_new = commit & ~sel_next[lane];
+      wire [PW-1:0] load = load_q[distance*PW+:PW];
+      wire unused_load_fraction = &{1'b0, load[FRAC_DROP-1:0]};
+
+      always @(posedge clk) begin
+        new_s24[lane]                           <= is_new;
+        load_sel_s24[lane]                      <= is_new & rec_load_phase;
+        load_s24[lane*ANGLE_WIDTH+:ANGLE_WIDTH] <= load[PW-1:FRAC_DROP];
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    old_phase_s24 <= phase_q;
-    new_phase_s24 <= new_phase;
-    old_freq_s24  <= freq_q;
-    old_freq3_s24 <= freq3_q;
-    first_s24     <= commit ? commit_lane : {HCE_LANE_BITS{1'b0}};
-    sel_s24       <= commit ? sel_next : {HCE_LANES{1'b0}};
+    first_s24 <= commit ? commit_lane : {HCE_LANE_BITS{1'b0}};
   end
 
   // ==========================================================================
   // Lane phases, registered at E(m + 25)
   // ==========================================================================
-  wire [HCE_LANES*(PW-ANGLE_WIDTH)-1:0] lane_fraction;
-
-  genvar lane;
+  genvar j;
   generate
     for (lane = 0; lane < HCE_LANES; lane = lane + 1) begin : g_lane
-      localparam [HCE_LANE_BITS-1:0] LANE = lane;
+      wire [HCE_LANES*ANGLE_WIDTH-1:0] fresh;
+      reg [ANGLE_WIDTH-1:0] phase;
 
-      // The state registers already hold the new frequency
-      wire use_old = sel_s24[lane];
-      wire [HCE_LANE_BITS-1:0] multiple = use_old ? LANE : LANE - first_s24;
-      wire [PW-1:0] base = use_old ? old_phase_s24 : new_phase_s24;
-      wire [PW-1:0] freq = use_old ? old_freq_s24 : freq_q;
-      wire [PW-1:0] freq3 = use_old ? old_freq3_s24 : freq3_q;
-      reg [PW-1:0] step;
-      wire [PW-1:0] phase = base + step;
-
-      always @* begin
-        case (multiple)
-          2'd0:    step = {PW{1'b0}};
-          2'd1:    step = freq;
-          2'd2:    step = {freq[PW-2:0], 1'b0};
-          default: step = freq3;
-        endcase
+      for (j = 0; j < HCE_LANES; j = j + 1) begin : g_first
+        localparam PAIR = (j <= lane) ? pair_index(j, lane) : pair_index(lane, lane);
+        assign fresh[j*ANGLE_WIDTH+:ANGLE_WIDTH] = pair_s24[PAIR*ANGLE_WIDTH+:ANGLE_WIDTH];
       end
 
-      assign lane_fraction[lane*(PW-ANGLE_WIDTH)+:PW-ANGLE_WIDTH] = phase[PW-ANGLE_WIDTH-1:0];
+      always @* begin
+        if (load_sel_s24[lane]) begin
+          phase = load_s24[lane*ANGLE_WIDTH+:ANGLE_WIDTH];
+        end else if (new_s24[lane]) begin
+          phase = fresh[first_s24*ANGLE_WIDTH+:ANGLE_WIDTH];
+        end else begin
+          phase = pair_s24[pair_index(lane, lane)*ANGLE_WIDTH+:ANGLE_WIDTH];
+        end
+      end
 
       always @(posedge clk) begin
-        phase_s25[lane*ANGLE_WIDTH+:ANGLE_WIDTH] <= phase[PW-1-:ANGLE_WIDTH];
+        phase_s25[lane*ANGLE_WIDTH+:ANGLE_WIDTH] <= phase;
       end
     end
   endgenerate
-
-  // Only the top bits reach the angle, the sum still runs full width
-  wire unused_lane_fraction = &{1'b0, lane_fraction};
 
 endmodule
