@@ -6,8 +6,10 @@ module hce_comb_cmul (
     clk,
     coef,
     sample,
-    term_i,
-    term_q
+    low_i,
+    high_i,
+    low_q,
+    high_q
 );
 
   `include "hce_params.vh"
@@ -17,15 +19,14 @@ module hce_comb_cmul (
   localparam HIGH_WIDTH = HCE_INTERP_WIDTH - LOW_WIDTH;
   localparam LOW_PART = HCE_COEF_WIDTH + LOW_WIDTH;
   localparam HIGH_PART = PRODUCT_WIDTH - LOW_WIDTH;
-  localparam TERM_WIDTH = PRODUCT_WIDTH + 1;
-  localparam LOW_PAD = TERM_WIDTH - LOW_PART;
-  localparam HIGH_PAD = TERM_WIDTH - HIGH_PART - LOW_WIDTH;
 
   input wire clk;
   input wire [2*HCE_COEF_WIDTH-1:0] coef;
   input wire [2*HCE_INTERP_WIDTH-1:0] sample;
-  output reg signed [TERM_WIDTH-1:0] term_i;
-  output reg signed [TERM_WIDTH-1:0] term_q;
+  output reg signed [LOW_PART:0] low_i;
+  output reg signed [HIGH_PART:0] high_i;
+  output reg signed [LOW_PART:0] low_q;
+  output reg signed [HIGH_PART:0] high_q;
 
   // ---------------------------------------------------------------------------
   // Stage 1: operands
@@ -48,8 +49,8 @@ module hce_comb_cmul (
   // ---------------------------------------------------------------------------
   // Stage 2: partial products
   // ---------------------------------------------------------------------------
-  // Each 18 x 18 product is taken as two 18 x 9 parts, split at sample bit 9,
-  // and the parts are summed in stage 3 beside the real and imaginary adds.
+  // Each 18 x 18 product is taken as two 18 x 9 parts, split at sample bit 9.
+  // The low part takes the sample field as unsigned.
   wire signed [LOW_WIDTH:0] sample_i_low = {1'b0, sample_i_s1[LOW_WIDTH-1:0]};
   wire signed [LOW_WIDTH:0] sample_q_low = {1'b0, sample_q_s1[LOW_WIDTH-1:0]};
   wire signed [HIGH_WIDTH-1:0] sample_i_high = sample_i_s1[HCE_INTERP_WIDTH-1:LOW_WIDTH];
@@ -76,27 +77,25 @@ module hce_comb_cmul (
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: real and imaginary parts
+  // Stage 3: real and imaginary parts, low and high fields apart
   // ---------------------------------------------------------------------------
-  // One extra bit is needed because cI * yQ + cQ * yI reaches +2^35 when all
-  // four operands sit at -2^17.
-  function signed [TERM_WIDTH-1:0] join_parts;
-    input [HIGH_PART-1:0] high;
-    input [LOW_PART-1:0] low;
-    begin
-      join_parts = {{HIGH_PAD{high[HIGH_PART-1]}}, high, {LOW_WIDTH{1'b0}}} +
-          {{LOW_PAD{low[LOW_PART-1]}}, low};
-    end
-  endfunction
-
-  wire signed [TERM_WIDTH-1:0] wide_ii = join_parts(part_ii_high_s2, part_ii_low_s2);
-  wire signed [TERM_WIDTH-1:0] wide_qq = join_parts(part_qq_high_s2, part_qq_low_s2);
-  wire signed [TERM_WIDTH-1:0] wide_iq = join_parts(part_iq_high_s2, part_iq_low_s2);
-  wire signed [TERM_WIDTH-1:0] wide_qi = join_parts(part_qi_high_s2, part_qi_low_s2);
+  // The low and high fields are summed apart and joined in the tree, which
+  // takes the high field 9 bits up. This keeps the carry chain here at 28
+  // bits instead of 37.
+  wire signed [LOW_PART:0] ii_low = {part_ii_low_s2[LOW_PART-1], part_ii_low_s2};
+  wire signed [LOW_PART:0] qq_low = {part_qq_low_s2[LOW_PART-1], part_qq_low_s2};
+  wire signed [LOW_PART:0] iq_low = {part_iq_low_s2[LOW_PART-1], part_iq_low_s2};
+  wire signed [LOW_PART:0] qi_low = {part_qi_low_s2[LOW_PART-1], part_qi_low_s2};
+  wire signed [HIGH_PART:0] ii_high = {part_ii_high_s2[HIGH_PART-1], part_ii_high_s2};
+  wire signed [HIGH_PART:0] qq_high = {part_qq_high_s2[HIGH_PART-1], part_qq_high_s2};
+  wire signed [HIGH_PART:0] iq_high = {part_iq_high_s2[HIGH_PART-1], part_iq_high_s2};
+  wire signed [HIGH_PART:0] qi_high = {part_qi_high_s2[HIGH_PART-1], part_qi_high_s2};
 
   always @(posedge clk) begin
-    term_i <= wide_ii - wide_qq;
-    term_q <= wide_iq + wide_qi;
+    low_i  <= ii_low - qq_low;
+    high_i <= ii_high - qq_high;
+    low_q  <= iq_low + qi_low;
+    high_q <= iq_high + qi_high;
   end
 
 endmodule

@@ -4,88 +4,97 @@
 
 module hce_comb_tree (
     clk,
-    terms,
+    lows,
+    highs,
     sum
 );
 
   `include "hce_params.vh"
 
-  localparam TERM_WIDTH = HCE_COEF_WIDTH + HCE_INTERP_WIDTH + 1;
-  localparam PAIR_WIDTH = TERM_WIDTH + 1;
-  localparam QUAD_WIDTH = TERM_WIDTH + 2;
-  localparam SUM_WIDTH = TERM_WIDTH + 3;
-  localparam PAIRS = HCE_TAPS / 2;
-  localparam QUADS = HCE_TAPS / 4;
+  localparam LOW_WIDTH = HCE_INTERP_WIDTH / 2;
+  localparam LOW_FIELD = HCE_COEF_WIDTH + LOW_WIDTH + 1;
+  localparam HIGH_FIELD = HCE_COEF_WIDTH + HCE_INTERP_WIDTH - LOW_WIDTH + 1;
+  localparam SUM_WIDTH = HCE_COEF_WIDTH + HCE_INTERP_WIDTH + 4;
+  localparam LOW_PAD = SUM_WIDTH - LOW_FIELD;
+  localparam HIGH_PAD = SUM_WIDTH - HIGH_FIELD - LOW_WIDTH;
+  localparam SPLIT = SUM_WIDTH / 2;
+  localparam UPPER = SUM_WIDTH - SPLIT;
 
   input wire clk;
-  input wire [HCE_TAPS*TERM_WIDTH-1:0] terms;
-  output reg signed [SUM_WIDTH-1:0] sum;
+  input wire [HCE_TAPS*LOW_FIELD-1:0] lows;
+  input wire [HCE_TAPS*HIGH_FIELD-1:0] highs;
+  output wire signed [SUM_WIDTH-1:0] sum;
 
-  // The stages below are laid out for 12 terms. Every term lies within
-  // +-2^35, so the sum of 12 fits 40 bits although the usual bound asks for 41.
+  // Every tap product lies within +-2^35, so the sum of 12 fits 40 bits
+  // although the usual bound asks for 41. The reduction below is taken
+  // modulo 2^40 and is exact for that reason.
 
   // ---------------------------------------------------------------------------
-  // Stage 4: pairs
+  // Stage 4: carry-save reduction of 24 fields to 2
   // ---------------------------------------------------------------------------
-  reg [PAIRS*PAIR_WIDTH-1:0] pair_s4;
+  wire [2*HCE_TAPS*SUM_WIDTH-1:0] fields;
 
-  genvar p;
+  genvar t;
   generate
-    for (p = 0; p < PAIRS; p = p + 1) begin : g_pair
-      wire [TERM_WIDTH-1:0] first = terms[(2*p)*TERM_WIDTH+:TERM_WIDTH];
-      wire [TERM_WIDTH-1:0] second = terms[(2*p+1)*TERM_WIDTH+:TERM_WIDTH];
-      wire signed [PAIR_WIDTH-1:0] first_wide = {first[TERM_WIDTH-1], first};
-      wire signed [PAIR_WIDTH-1:0] second_wide = {second[TERM_WIDTH-1], second};
+    for (t = 0; t < HCE_TAPS; t = t + 1) begin : g_tap
+      wire [LOW_FIELD-1:0] low = lows[t*LOW_FIELD+:LOW_FIELD];
+      wire [HIGH_FIELD-1:0] high = highs[t*HIGH_FIELD+:HIGH_FIELD];
 
-      always @(posedge clk) begin
-        pair_s4[p*PAIR_WIDTH+:PAIR_WIDTH] <= first_wide + second_wide;
-      end
+      assign fields[(2*t)*SUM_WIDTH+:SUM_WIDTH] = {{LOW_PAD{low[LOW_FIELD-1]}}, low};
+      assign fields[(2*t+1)*SUM_WIDTH+:SUM_WIDTH] = {
+        {HIGH_PAD{high[HIGH_FIELD-1]}}, high, {LOW_WIDTH{1'b0}}
+      };
     end
   endgenerate
 
-  // ---------------------------------------------------------------------------
-  // Stage 5: quads
-  // ---------------------------------------------------------------------------
-  reg [QUADS*QUAD_WIDTH-1:0] quad_s5;
+  wire [2*SUM_WIDTH-1:0] pair;
 
-  genvar q;
-  generate
-    for (q = 0; q < QUADS; q = q + 1) begin : g_quad
-      wire [PAIR_WIDTH-1:0] first = pair_s4[(2*q)*PAIR_WIDTH+:PAIR_WIDTH];
-      wire [PAIR_WIDTH-1:0] second = pair_s4[(2*q+1)*PAIR_WIDTH+:PAIR_WIDTH];
-      wire signed [QUAD_WIDTH-1:0] first_wide = {first[PAIR_WIDTH-1], first};
-      wire signed [QUAD_WIDTH-1:0] second_wide = {second[PAIR_WIDTH-1], second};
+  hce_noise_csa #(
+      .WIDTH     (SUM_WIDTH),
+      .INPUTS    (2 * HCE_TAPS),
+      .OUTPUTS   (2),
+      .END_AROUND(0)
+  ) u_csa (
+      .terms(fields),
+      .sums (pair)
+  );
 
-      always @(posedge clk) begin
-        quad_s5[q*QUAD_WIDTH+:QUAD_WIDTH] <= first_wide + second_wide;
-      end
-    end
-  endgenerate
-
-  // ---------------------------------------------------------------------------
-  // Stage 6: eight taps, the last four carried
-  // ---------------------------------------------------------------------------
-  wire [QUAD_WIDTH-1:0] quad_0 = quad_s5[0*QUAD_WIDTH+:QUAD_WIDTH];
-  wire [QUAD_WIDTH-1:0] quad_1 = quad_s5[1*QUAD_WIDTH+:QUAD_WIDTH];
-  wire [QUAD_WIDTH-1:0] quad_2 = quad_s5[2*QUAD_WIDTH+:QUAD_WIDTH];
-  wire signed [SUM_WIDTH-1:0] quad_0_wide = {quad_0[QUAD_WIDTH-1], quad_0};
-  wire signed [SUM_WIDTH-1:0] quad_1_wide = {quad_1[QUAD_WIDTH-1], quad_1};
-
-  reg signed [SUM_WIDTH-1:0] octet_s6;
-  reg signed [QUAD_WIDTH-1:0] rest_s6;
+  reg [SUM_WIDTH-1:0] first_s4;
+  reg [SUM_WIDTH-1:0] second_s4;
 
   always @(posedge clk) begin
-    octet_s6 <= quad_0_wide + quad_1_wide;
-    rest_s6  <= quad_2;
+    first_s4  <= pair[0+:SUM_WIDTH];
+    second_s4 <= pair[SUM_WIDTH+:SUM_WIDTH];
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 7: total
+  // Stage 5: add of the low half
   // ---------------------------------------------------------------------------
-  wire signed [SUM_WIDTH-1:0] rest_wide = {rest_s6[QUAD_WIDTH-1], rest_s6};
+  wire [SPLIT:0] low_total = {1'b0, first_s4[SPLIT-1:0]} + {1'b0, second_s4[SPLIT-1:0]};
+
+  reg [SPLIT-1:0] low_s5;
+  reg carry_s5;
+  reg [UPPER-1:0] first_s5;
+  reg [UPPER-1:0] second_s5;
 
   always @(posedge clk) begin
-    sum <= octet_s6 + rest_wide;
+    low_s5    <= low_total[SPLIT-1:0];
+    carry_s5  <= low_total[SPLIT];
+    first_s5  <= first_s4[SUM_WIDTH-1:SPLIT];
+    second_s5 <= second_s4[SUM_WIDTH-1:SPLIT];
   end
+
+  // ---------------------------------------------------------------------------
+  // Stage 6: add of the high half
+  // ---------------------------------------------------------------------------
+  reg [UPPER-1:0] high_s6;
+  reg [SPLIT-1:0] low_s6;
+
+  always @(posedge clk) begin
+    high_s6 <= first_s5 + second_s5 + {{(UPPER - 1) {1'b0}}, carry_s5};
+    low_s6  <= low_s5;
+  end
+
+  assign sum = {high_s6, low_s6};
 
 endmodule

@@ -22,8 +22,10 @@ module hce_combiner (
   `include "hce_params.vh"
 
   localparam ELEMENTS = HCE_TAPS * HCE_LANES;
-  localparam TERM_WIDTH = HCE_COEF_WIDTH + HCE_INTERP_WIDTH + 1;
-  localparam SUM_WIDTH = TERM_WIDTH + 3;
+  localparam LOW_WIDTH = HCE_INTERP_WIDTH / 2;
+  localparam LOW_FIELD = HCE_COEF_WIDTH + LOW_WIDTH + 1;
+  localparam HIGH_FIELD = HCE_COEF_WIDTH + HCE_INTERP_WIDTH - LOW_WIDTH + 1;
+  localparam SUM_WIDTH = HCE_COEF_WIDTH + HCE_INTERP_WIDTH + 4;
   localparam NOISE_ROUND_WIDTH = HCE_NOISE_WIDTH + 1;
   localparam VALUE_WIDTH = SUM_WIDTH + HCE_ATT_WIDTH + 1 - HCE_OUT_SHIFT;
   localparam WAKE_WIDTH = $clog2(HCE_LATENCY + 1);
@@ -51,9 +53,11 @@ module hce_combiner (
   // ---------------------------------------------------------------------------
   // Stages 1 to 3: tap products
   // ---------------------------------------------------------------------------
-  // Terms are regrouped lane-major here so that each tree takes one slice.
-  wire [ELEMENTS*TERM_WIDTH-1:0] term_i_s3;
-  wire [ELEMENTS*TERM_WIDTH-1:0] term_q_s3;
+  // Fields are regrouped lane-major here so that each tree takes one slice.
+  wire [ELEMENTS*LOW_FIELD-1:0] low_i_s3;
+  wire [ELEMENTS*HIGH_FIELD-1:0] high_i_s3;
+  wire [ELEMENTS*LOW_FIELD-1:0] low_q_s3;
+  wire [ELEMENTS*HIGH_FIELD-1:0] high_q_s3;
 
   genvar t;
   genvar k;
@@ -67,8 +71,10 @@ module hce_combiner (
             .clk   (clk),
             .coef  (tc_coef[SOURCE*2*HCE_COEF_WIDTH+:2*HCE_COEF_WIDTH]),
             .sample(fb_y[SOURCE*2*HCE_INTERP_WIDTH+:2*HCE_INTERP_WIDTH]),
-            .term_i(term_i_s3[TARGET*TERM_WIDTH+:TERM_WIDTH]),
-            .term_q(term_q_s3[TARGET*TERM_WIDTH+:TERM_WIDTH])
+            .low_i (low_i_s3[TARGET*LOW_FIELD+:LOW_FIELD]),
+            .high_i(high_i_s3[TARGET*HIGH_FIELD+:HIGH_FIELD]),
+            .low_q (low_q_s3[TARGET*LOW_FIELD+:LOW_FIELD]),
+            .high_q(high_q_s3[TARGET*HIGH_FIELD+:HIGH_FIELD])
         );
       end
     end
@@ -105,9 +111,8 @@ module hce_combiner (
   // Output settings
   // ---------------------------------------------------------------------------
   // ATTEN and OUT_CTRL are sampled once, beside stage 6, and travel with the
-  // word. This makes a write take effect at exactly one DAC word. The scale
-  // units hold the stage 7 copies of ATT.
-  reg [HCE_ATT_WIDTH-1:0] att_s6;
+  // word. This makes a write take effect at exactly one DAC word. Each scale
+  // unit samples its own copy of ATT.
   reg format_s6;
   reg format_s7;
   reg format_s8;
@@ -116,14 +121,12 @@ module hce_combiner (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      att_s6     <= HCE_ATT_UNITY;
       format_s6  <= 1'b0;
       format_s7  <= 1'b0;
       format_s8  <= 1'b0;
       format_s9  <= 1'b0;
       format_s10 <= 1'b0;
     end else begin
-      att_s6     <= regs_att;
       format_s6  <= regs_format;
       format_s7  <= format_s6;
       format_s8  <= format_s7;
@@ -140,33 +143,37 @@ module hce_combiner (
 
   generate
     for (k = 0; k < HCE_LANES; k = k + 1) begin : g_sum
-      wire signed [SUM_WIDTH-1:0] sum_i_s7;
-      wire signed [SUM_WIDTH-1:0] sum_q_s7;
+      wire signed [SUM_WIDTH-1:0] sum_i_s6;
+      wire signed [SUM_WIDTH-1:0] sum_q_s6;
 
       hce_comb_tree u_tree_i (
           .clk  (clk),
-          .terms(term_i_s3[k*HCE_TAPS*TERM_WIDTH+:HCE_TAPS*TERM_WIDTH]),
-          .sum  (sum_i_s7)
+          .lows (low_i_s3[k*HCE_TAPS*LOW_FIELD+:HCE_TAPS*LOW_FIELD]),
+          .highs(high_i_s3[k*HCE_TAPS*HIGH_FIELD+:HCE_TAPS*HIGH_FIELD]),
+          .sum  (sum_i_s6)
       );
 
       hce_comb_tree u_tree_q (
           .clk  (clk),
-          .terms(term_q_s3[k*HCE_TAPS*TERM_WIDTH+:HCE_TAPS*TERM_WIDTH]),
-          .sum  (sum_q_s7)
+          .lows (low_q_s3[k*HCE_TAPS*LOW_FIELD+:HCE_TAPS*LOW_FIELD]),
+          .highs(high_q_s3[k*HCE_TAPS*HIGH_FIELD+:HCE_TAPS*HIGH_FIELD]),
+          .sum  (sum_q_s6)
       );
 
       hce_comb_scale u_scale_i (
           .clk        (clk),
-          .sum        (sum_i_s7),
-          .att        (att_s6),
+          .rst_n      (rst_n),
+          .sum        (sum_i_s6),
+          .att        (regs_att),
           .noise_round(noise_round_i_s7[k*NOISE_ROUND_WIDTH+:NOISE_ROUND_WIDTH]),
           .value      (value_i_s10[k*VALUE_WIDTH+:VALUE_WIDTH])
       );
 
       hce_comb_scale u_scale_q (
           .clk        (clk),
-          .sum        (sum_q_s7),
-          .att        (att_s6),
+          .rst_n      (rst_n),
+          .sum        (sum_q_s6),
+          .att        (regs_att),
           .noise_round(noise_round_q_s7[k*NOISE_ROUND_WIDTH+:NOISE_ROUND_WIDTH]),
           .value      (value_q_s10[k*VALUE_WIDTH+:VALUE_WIDTH])
       );
