@@ -271,6 +271,15 @@ and pulses ``comb_sat_ev`` on any saturation. The counts leave the unit from
 their own output registers, one clock behind the counters. It holds its
 outputs at zero until E(HCE_LATENCY) with a reset counter.
 
+No carry runs across more than 28 bits in one stage. Each 18 x 18 product
+is taken as two 18 x 9 parts, split at sample bit 9, and the low and high
+fields of the real and imaginary parts are summed apart. The 24 fields of a
+lane and component (the high fields 9 bits up) are reduced in carry-save form
+modulo 2^40, which is exact because every tap product lies within +-2^35.
+The attenuation is taken as five 8 x 16 products, and these are reduced with
+the noise term in carry-save form. Each of the eight scale units samples its
+own copy of ATT.
+
 The stages are listed in the following table.
 
 ======  ===========================================================
@@ -278,15 +287,35 @@ Stage   Work
 ======  ===========================================================
 1       ``fb_y`` and ``tc_coef`` registered at the unit border
 2       partial products, each 18 x 18 product as two 18 x 9 parts
-3       real and imaginary parts of each tap product
-4 to 7  exact 12-tap sum per lane and component, beside which the
-        noise (with the rounding constant), ATT and OUT_CTRL are
-        sampled at stage 6
-8       attenuation partial products
-9       recombined scaled sum
-10      noise add, rounding shift
+3       low and high fields of the real and imaginary parts
+4       carry-save reduction of 24 fields to 2
+5       add of sum bits 19 to 0
+6       add of sum bits 39 to 20 with the low carry, beside which
+        the noise (with the rounding constant), ATT and OUT_CTRL are
+        sampled
+7       attenuation as five 8 x 16 products
+8       carry-save reduction of the products and the noise term to 2,
+        carry out of the 29 dropped bits
+9       add of value bits 13 to 0 with that carry
+10      add of value bits 27 to 14 with the low carry
 11      saturation, format, DAC word and saturation flags
 ======  ===========================================================
+
+The unit synthesized alone at the ASAP7 slow corner (``make synth`` with
+``SYNTH_TOP=hce_combiner``, ``SYNTH_UNITS=""`` and ``syn/hce_unit.sdc``)
+meets the 2,222 ps clock by the layout estimate. Every endpoint that fails in
+the timing report is a stage 2 partial product. The results are listed in
+the following table.
+
+=====================================  ===========
+Figure                                 Value
+=====================================  ===========
+Worst slack, timing report             -249 ps
+Worst slack, layout estimate           +15 ps
+Cells                                  168,623
+Registers                              23,348
+Area                                   25,421 um2
+=====================================  ===========
 
 hce_noise
 ---------
