@@ -271,14 +271,14 @@ and pulses ``comb_sat_ev`` on any saturation. The counts leave the unit from
 their own output registers, one clock behind the counters. It holds its
 outputs at zero until E(HCE_LATENCY) with a reset counter.
 
-No carry runs across more than 28 bits in one stage. Each 18 x 18 product
-is taken as two 18 x 9 parts, split at sample bit 9, and the low and high
-fields of the real and imaginary parts are summed apart. The 24 fields of a
-lane and component (the high fields 9 bits up) are reduced in carry-save form
-modulo 2^40, which is exact because every tap product lies within +-2^35.
-The attenuation is taken as five 8 x 16 products, and these are reduced with
-the noise term in carry-save form. Each of the eight scale units samples its
-own copy of ATT.
+No stage holds an add wider than 29 bits. Each 18 x 18 product is taken as two
+18 x 9 parts, split at sample bit 9, and the low and high fields of the real
+and imaginary parts are summed apart. The 24 fields of a lane and component
+(the high fields 9 bits up) are reduced in carry-save form modulo 2^40, which
+is exact because every tap product lies within +-2^35. The attenuation is
+taken as five 8 x 16 products, and these are reduced with the noise term in
+carry-save form. The carry-save levels are those of the noise source
+(hce_noise_csa). Each of the eight scale units samples its own copy of ATT.
 
 The stages are listed in the following table.
 
