@@ -13,13 +13,6 @@
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'HCE_*"
 
 // ----------------------------------------------------------------------------
-// Combiner
-// ----------------------------------------------------------------------------
-// The rounded sum is formed at full width and only the bits above the
-// rounding point are kept as the output value.
-lint_off -rule UNUSEDSIGNAL -file "*hce_comb_scale.v" -match "*'total'*"
-
-// ----------------------------------------------------------------------------
 // Reset synchronizer
 // ----------------------------------------------------------------------------
 // The second flop drives every asynchronous reset of the block and the first
