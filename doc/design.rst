@@ -369,7 +369,7 @@ and imaginary parts are summed apart. The 24 fields of a lane and component
 is exact because every tap product lies within +-2^35. The attenuation is
 taken as five 8 x 16 products, and these are reduced with the noise term in
 carry-save form. The carry-save levels are those of the noise source
-(hce_noise_csa). Each of the eight scale units samples its own copy of ATT.
+(hce_csa). Each of the eight scale units samples its own copy of ATT.
 
 The stages are listed in the following table.
 

@@ -36,7 +36,7 @@ rtl/hce_comb_tree.v
 rtl/hce_comb_scale.v
 rtl/hce_comb_sat_count.v
 rtl/hce_combiner.v
-rtl/hce_noise_csa.v
+rtl/hce_csa.v
 rtl/hce_noise_lcg_step.v
 rtl/hce_noise_mrg_step.v
 rtl/hce_noise_restart.v

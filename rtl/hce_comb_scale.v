@@ -105,7 +105,7 @@ module hce_comb_scale (
 
   wire [2*SCALED_WIDTH-1:0] pair;
 
-  hce_noise_csa #(
+  hce_csa #(
       .WIDTH     (SCALED_WIDTH),
       .INPUTS    (PARTS + 1),
       .OUTPUTS   (2),

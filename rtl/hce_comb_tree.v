@@ -49,7 +49,7 @@ module hce_comb_tree (
 
   wire [2*SUM_WIDTH-1:0] pair;
 
-  hce_noise_csa #(
+  hce_csa #(
       .WIDTH     (SUM_WIDTH),
       .INPUTS    (2 * HCE_TAPS),
       .OUTPUTS   (2),

@@ -112,7 +112,7 @@ module hce_noise_lcg_step #(
 
   assign terms[DIGITS*WIDTH+:WIDTH] = CONSTANT;
 
-  hce_noise_csa #(
+  hce_csa #(
       .WIDTH     (WIDTH),
       .INPUTS    (TERMS),
       .OUTPUTS   (2),

@@ -147,7 +147,7 @@ module hce_noise_mrg_step #(
     end
   endgenerate
 
-  hce_noise_csa #(
+  hce_csa #(
       .WIDTH     (WIDTH),
       .INPUTS    (TERMS),
       .OUTPUTS   (S2_VECTORS),
@@ -167,7 +167,7 @@ module hce_noise_mrg_step #(
   wire [2*WIDTH-1:0] pair;
   reg  [2*WIDTH-1:0] pair_s3;
 
-  hce_noise_csa #(
+  hce_csa #(
       .WIDTH     (WIDTH),
       .INPUTS    (S2_VECTORS),
       .OUTPUTS   (2),

@@ -69,7 +69,7 @@ module hce_noise_scale (
     end
   endgenerate
 
-  hce_noise_csa #(
+  hce_csa #(
       .WIDTH     (PRODUCT_WIDTH),
       .INPUTS    (M_WIDTH),
       .OUTPUTS   (2),

@@ -21,6 +21,7 @@ UNIT_PREFIXES = (
     ("hce_seq", "seq"),
     ("hce_noise", "noise"),
     ("hce_ram_", "common"),
+    ("hce_csa", "common"),
     ("hce_sync", "common"),
     ("hce_reset_sync", "common"),
 )

@@ -1,5 +1,5 @@
 +incdir+rtl/include
-rtl/hce_noise_csa.v
+rtl/hce_csa.v
 rtl/hce_comb_cmul.v
 rtl/hce_comb_tree.v
 rtl/hce_comb_scale.v

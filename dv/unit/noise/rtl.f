@@ -2,7 +2,7 @@
 // rtl.f  Synthesizable sources of the noise source
 // ============================================================================
 +incdir+rtl/include
-rtl/hce_noise_csa.v
+rtl/hce_csa.v
 rtl/hce_noise_lcg_step.v
 rtl/hce_noise_mrg_step.v
 rtl/hce_noise_restart.v

@@ -1,8 +1,8 @@
 // ============================================================================
-// hce_noise_csa.v  Carry-save reduction modulo 2^W or 2^W - 1
+// hce_csa.v  Carry-save reduction modulo 2^W or 2^W - 1
 // ============================================================================
 
-module hce_noise_csa #(
+module hce_csa #(
     parameter WIDTH      = 31,
     parameter INPUTS     = 3,
     parameter OUTPUTS    = 2,
