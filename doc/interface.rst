@@ -341,9 +341,14 @@ STATUS
 ------
 
 Each flag is set by its event and stays set until the host writes one to it.
-An event in the same clock as a clear leaves the flag set. The interrupt is
-the OR of ``STATUS & IRQ_EN`` and follows a change of either within two
-clocks.
+A clear accepted at clock k takes effect in the request order of section 5.7:
+it clears the flags of events of output clocks up to k and of writes accepted
+before k, and an event of a later output clock sets the flag again.
+
+The interrupt is the OR of ``STATUS & IRQ_EN``. A flag that is first seen by
+a read accepted at clock k changes ``irq`` at E(k + 4). A flag set or cleared
+by a write accepted at clock k changes ``irq`` at E(k + 5), and a write to
+IRQ_EN accepted at clock k acts on ``irq`` from E(k + 2).
 
 The STATUS bits are listed in the following table.
 
@@ -373,11 +378,12 @@ before the earliest clock does not.
 =====================================  ==================  =================
 Event                                  Earliest            Latest
 =====================================  ==================  =================
-LATE, BUSY or PROG_ERR of a write      acceptance k        before its B
-accepted at clock k                                        response
-COMMIT, group completion (LATE,        E(floor(c/4))       E(floor(c/4) + 6)
+LATE, BUSY or PROG_ERR of a write      E(k)                E(k)
+accepted at clock k
+COMMIT, group completion (LATE,        E(floor(c/4))       E(floor(c/4))
 UNDERRUN, BANKb_FREE, PLAY_END) at
-sample c
+sample c, end of playback by a stop
+or a group of more than 12 records
 CLAMP of output clock m                E(m)                E(m + 10)
 SAT of a DAC word launched at E(x)     E(x - 4)            E(x + 4)
 TRIG for trigger time 4k               E(k)                E(k + 4)
@@ -459,6 +465,73 @@ The scenario RAM holds 256 records at ``0x4000 + 0x40 * record + 4 * word``.
 Records 0 to 127 form bank 0 and records 128 to 255 form bank 1. The RAM is
 not cleared by reset. Its behaviour is given in section 8.
 
+Host requests
+-------------
+
+A write is accepted at the clock k at whose edge the later of its AW and W
+handshakes completes. A read is accepted at the clock of its AR handshake.
+The slave accepts up to one write and one read in every clock, including a
+write and a read in the same clock, and AWREADY, WREADY and ARREADY are
+driven from registers. Once the AW handshake of a write has completed, no
+further AW is taken until its W handshake has completed, and the same holds
+for W.
+
+Requests act in the order of their acceptance, and no outcome depends on the
+internal timing of the block. The outcome of a write accepted at clock k (its
+response, the flags it sets and what it changes) and the value returned by a
+read accepted at clock k are those of the following sequence, taken one clock
+at a time:
+
+#. the events of output clock k, which are the commits taking effect at a
+   sample from 4k to 4k + 3, the groups completing there (with the bank
+   returns, underrun and end of playback that follow), the start of playback
+   armed for the trigger (section 8.2) and the end of playback for a group of
+   more than 12 records (section 8.2),
+#. the write accepted at clock k,
+#. the read accepted at clock k.
+
+So a host commit for time T is pending for a request accepted at clock k
+when it was accepted before k, has not been cancelled and floor(T / 4) > k.
+A bank whose last group completes at sample c belongs to the host for a
+request accepted at clock floor(c / 4) or later. A read returns the sample
+count, the trigger time and the saturation counters as stated for those
+registers.
+
+Inside the block every write passes a fixed pipeline of D = 3 clocks
+(decode, decision, perform), and commands travel in it together with data
+writes. D shows only in the times of the following table. Every other effect
+follows from the order above.
+
+The times of the effects of a write accepted at clock k are listed in the
+following table.
+
+=========================================  ==================================
+Effect                                     Time
+=========================================  ==================================
+Commit pending or cancelled, bank armed,   Sequencer state changed at
+playback started, armed or stopped,        E(k + 3). A commit takes effect at
+staging and scenario RAM words written     its time T, and a start has
+                                           S0 = 4k.
+OUT_CTRL, ATTEN, NOISE_LEVEL, NOISE_CTRL,  As stated for each register
+SAT_CLEAR                                  (sections 5.4 and 11)
+IRQ_EN                                     ``irq`` from E(k + 2)
+A flag set or cleared by the write         ``irq`` from E(k + 5)
+B response                                 BVALID at E(k + 4) at the
+                                           earliest
+=========================================  ==================================
+
+The data of a register read accepted at clock k is ready at E(k + 5). The
+data of a scenario RAM read is ready within 32 clocks of its AR handshake.
+Responses leave in acceptance order on each channel, so a response is given
+once its data is ready and every earlier response of its channel has been
+taken. While a scenario RAM read is outstanding, AWREADY and WREADY are low.
+
+Up to 8 writes are outstanding between acceptance and their B handshake, and
+up to 40 reads between acceptance and their R handshake. A master that holds
+BREADY or RREADY low stops the acceptance on that channel once these are
+reached, and no response is lost. With BREADY and RREADY held high, writes
+and register reads are accepted on every clock.
+
 Tap record
 ==========
 
@@ -507,14 +580,16 @@ Host commit
 
 The host writes records into the staging set, writes the commit time T and
 then writes COMMIT_CTRL with a tap mask and bit 31 clear. Let k be the clock
-at whose edge the later of the AW and W handshakes of that write completes.
-The write is handled as listed in the following table, in order of priority.
+at which that write is accepted (section 5.7). The write is handled as listed
+in the following table, in order of priority, with the state that the order
+of section 5.7 gives at clock k.
 
 =========================================  ======================================
 Condition at clock k                       Outcome
 =========================================  ======================================
 Playback armed or running                  SLVERR, PROG_ERR, nothing else
-A commit is pending                        SLVERR, BUSY, pending commit kept
+A commit is pending, or a stop was          SLVERR, BUSY, pending commit kept
+accepted at k - 15 to k - 1 (section 8.5)
 T < 4k + COMMIT_LEAD                       SLVERR, LATE, not applied
 Otherwise                                  OKAY, the masked staging records
                                            are copied into the pending set
@@ -536,7 +611,8 @@ Cancel
 A write to COMMIT_CTRL with bit 31 set, accepted at clock k, cancels a pending
 commit whose time T is at least 4k + COMMIT_LEAD. A commit with an earlier
 time can no longer be cancelled and takes effect. The cancel always returns
-OKAY.
+OKAY. A commit accepted in an earlier clock is pending for the cancel even
+while the write that made it pending is still in the pipeline.
 
 Scenario playback
 =================
@@ -549,9 +625,13 @@ sequencer from arming until it has been played out. A write to BANKb_ARM with
 count c arms bank b with records 0 to c - 1 of the bank. Arming is refused with
 SLVERR and PROG_ERR when the bank already belongs to the sequencer, when c is
 0 or above 128, or when record c - 1 of the bank does not have LAST_GROUP set.
-A host write to a record of a bank that belongs to the sequencer is refused
-with SLVERR and PROG_ERR. Host reads of the RAM are always allowed and
-complete within 32 clocks of the read address handshake.
+The LAST_GROUP bit that arming checks is the one written by the last
+CONTROL word write to that record accepted before the arming write, so a
+bank can be armed in the clock after its last record was written. A host
+write to a record of a bank that belongs to the sequencer is refused with
+SLVERR and PROG_ERR. Host reads of the RAM are always allowed, return every
+word written by a write accepted before them or in the same clock, and have
+their data ready within 32 clocks of the read address handshake.
 
 Playback
 --------
@@ -559,21 +639,25 @@ Playback
 Playback starts with bank 0. A write of PLAY_CTRL bit 0 (start) accepted at
 clock k starts playback with start time S0 = 4k. A write of bit 1 arms
 playback, and it starts at the next trigger with S0 equal to the trigger time.
+For a trigger time 4t the start is an event of output clock t + 1.
 START_LO and START_HI hold S0. Where one write sets several PLAY_CTRL bits,
 stop is performed and the others are ignored, and start is performed ahead of
 arm. A start or arm is refused with SLVERR and
 PROG_ERR when playback is already armed or running or bank 0 is not armed,
-and with SLVERR and BUSY when a host commit is pending. Starting or arming
-clears the staging set.
+and with SLVERR and BUSY when a host commit is pending or a stop was accepted
+in the 15 clocks before it (section 8.5). Starting or arming clears the
+staging set.
 
 Records are played in order. Consecutive records form a group, which ends at a
 record with LAST_GROUP set. The group time is S0 plus the time offset of its
 last record. All taps named in the group take effect together at the group
 time as one commit, with the load bits of their records. A record naming a tap
 that an earlier record of the same group named replaces it. A group of more
-than 12 records is a programming error: PROG_ERR is set and playback stops as
-for a stop command. After bank b's last group, playback continues with record
-0 of the other bank.
+than 12 records is a programming error. PROG_ERR is set and playback ends,
+with both banks returned to the host, as an event of the output clock in
+which the group before it completes, or of output clock floor(S0 / 4) + 16
+when it is the first group of the playback. After bank b's last group,
+playback continues with record 0 of the other bank.
 
 Lateness
 --------
@@ -611,13 +695,29 @@ with an earlier time still takes effect. Both banks return to the host, and
 BANKb_FREE is set for each bank that belonged to the sequencer. Stop always
 returns OKAY.
 
+A group kept by a stop is applied within COMMIT_LEAD / 4 clocks. When the
+stop ends running playback, a host commit, start or arm accepted at clocks
+k + 1 to k + 15 is therefore refused with SLVERR and BUSY, whether a group
+was kept or not. A stop that only disarms playback armed for the trigger, or
+meets no playback, has no such effect.
+
 Sustained rate
 --------------
 
-The host writes 16 words for each record, so playback is sustained at one
-record per 16 clocks (64 samples) at most, with the host writing on every
-clock. Bursts may be faster, down to one group every S_MIN samples, for as
-many records as the armed banks hold.
+A bank returns to the host when its last group completes, and the other
+bank must then be refilled and armed COMMIT_LEAD samples before its own last
+group completes. The host writes 16 words for each record and one arming
+word, each accepted in its own clock. BANKb_FREE of a group completing at
+output clock m raises ``irq`` at E(m + 4), which is 1 + D clocks after the
+event. Let h be the host reaction time, from the rising edge of ``irq`` to
+the acceptance of the first refill write. Playback is sustained without
+underrun when the last groups of consecutive banks complete at least
+P = 2,048 + 1 + D + COMMIT_LEAD / 4 + h clocks apart, which is 128 records
+per P clocks with full banks. The rate is
+tested with h = 100 clocks, so P = 2,168 clocks (8,672 samples) for 128
+records, or one record every 67.75 samples, with a host that writes on every
+clock and holds BREADY high. Bursts may be faster, down to one group every
+S_MIN samples, for as many records as the armed banks hold.
 
 Simultaneous requests
 =====================
@@ -629,10 +729,21 @@ the following table.
 Requests                                       Outcome
 =============================================  ==============================
 AXI read and write accepted in the same clock  The write is performed first
-Status event and W1C clear in the same clock   The flag stays set
+Write or read and an event of the same         The event comes first
+output clock (section 5.7)
+W1C clear at clock k and a status event        Events of output clocks up to
+                                               k are cleared, later ones set
+                                               the flag again
 Host commit while a commit is pending          Refused, BUSY
+Host commit, start or arm within 15 clocks     Refused, BUSY
+after a stop of running playback
 Cancel or stop and a commit inside the lead    The commit takes effect
 Commit and accumulator step in one clock       Section 4 defines the result
+Arming write and a CONTROL word write to the   The write accepted first decides
+last record of the bank                        the LAST_GROUP bit that arming
+                                               sees
+Host RAM read and an earlier RAM write         The read returns the written
+                                               word
 Host RAM read and sequencer fetch              Sequencer first, host read
                                                within 32 clocks
 Host RAM write and sequencer fetch             Never on one bank
@@ -647,8 +758,11 @@ every tap to its reset state (disabled, delay 0), the staging and pending sets
 are cleared, playback is idle, both banks belong to the host and the sample
 count restarts at E(0). The input history restarts, so every sample before
 the first word taken after reset reads as zero. The scenario RAM keeps no
-defined contents. An AXI transfer in progress when reset is asserted is
-abandoned, and no AXI channel accepts a transfer until E(0).
+defined contents. Reset empties the write pipeline and the B and R queues.
+An AXI transfer in progress when reset is asserted is abandoned, with the
+writes still in the pipeline and the responses not yet taken, and no AXI
+channel accepts a transfer until E(0). A transfer accepted at E(0) is
+handled as at any other clock.
 
 Noise source
 ============
