@@ -5,11 +5,14 @@
 rtl/hce_reset_sync.v
 rtl/hce_sync.v
 rtl/hce_regs_timebase.v
+rtl/hce_regs_axi.v
+rtl/hce_regs_file.v
 rtl/hce_regs.v
 rtl/hce_seq_ram.v
 rtl/hce_seq_stage.v
 rtl/hce_seq_fetch.v
 rtl/hce_seq_play.v
+rtl/hce_seq_host.v
 rtl/hce_seq.v
 rtl/hce_tap_pipe.v
 rtl/hce_tap_dsum.v

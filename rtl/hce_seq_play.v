@@ -24,13 +24,12 @@ module hce_seq_play #(
     slot_end_bank,
     slot_last,
     slot_drain,
-    slot_done,
+    slot_complete,
     fetch_staged,
     fetch_overflow,
     fetch_busy,
     play_armed,
     play_running,
-    play_idle,
     owned,
     count0,
     count1,
@@ -58,6 +57,9 @@ module hce_seq_play #(
   localparam HW = TIME_WIDTH / 2;
   localparam COUNT_BITS = 8;
   localparam [HW-1:0] LEAD = HCE_COMMIT_LEAD;
+  localparam FIRST_BITS = 4;
+  localparam FIRST_CLOCKS = HCE_COMMIT_LEAD / 4 - 2;
+  localparam [FIRST_BITS-1:0] FIRST_DUE = FIRST_CLOCKS[FIRST_BITS-1:0];
 
   // ---------------------------------------------------------------------------
   // Playback states
@@ -86,13 +88,12 @@ module hce_seq_play #(
   input wire slot_end_bank;
   input wire slot_last;
   input wire slot_drain;
-  input wire slot_done;
+  input wire slot_complete;
   input wire fetch_staged;
   input wire fetch_overflow;
   input wire fetch_busy;
   output wire play_armed;
   output wire play_running;
-  output wire play_idle;
   output wire [1:0] owned;
   output wire [COUNT_BITS-1:0] count0;
   output wire [COUNT_BITS-1:0] count1;
@@ -164,18 +165,31 @@ module hce_seq_play #(
   // ---------------------------------------------------------------------------
   // Group completion
   // ---------------------------------------------------------------------------
-  wire group_complete = slot_done & slot_group & ~slot_drain & running;
+  // A stop decided in the completion clock comes first, because the stop
+  // was accepted before the completion's output clock.
+  wire group_complete = slot_complete & slot_group & ~slot_drain & running & ~stop_cmd;
   wire scenario_end = group_complete & slot_last;
   wire bank_end = group_complete & slot_end_bank;
   wire underrun = bank_end & ~slot_last & ~next_bank_ready;
 
   // ---------------------------------------------------------------------------
+  // Group of more than GROUP_MAX records
+  // ---------------------------------------------------------------------------
+  // It ends playback with the completion of the group before it, or, as the
+  // first group, in the output clock floor(S0 / 4) + 16. The fetch has found
+  // it long before either clock. A group found only after the completion
+  // ends playback at once.
+  reg first_q;
+  reg [FIRST_BITS-1:0] first_age_q;
+
+  wire overflow_ready = running & fetch_staged & fetch_overflow & ~stop_cmd;
+  wire overflow_stop = overflow_ready & ((group_complete & ~scenario_end & ~underrun) |
+      (~slot_armed & (~first_q | (first_age_q == FIRST_DUE))));
+
+  // ---------------------------------------------------------------------------
   // Transfer of the staged group into the pending slot
   // ---------------------------------------------------------------------------
-  // A group waits for the slot to empty and for the completion of the one
-  // before it to be judged, so nothing moves in a clock that ends playback.
-  wire slot_free = ~slot_armed & ~slot_done;
-  wire overflow_stop = running & fetch_staged & fetch_overflow & slot_free;
+  wire slot_free = ~slot_armed;
 
   assign transfer = (running | stopping) & fetch_staged & ~fetch_overflow & slot_free & ~stop_cmd;
   assign transfer_drain = stopping;
@@ -191,7 +205,6 @@ module hce_seq_play #(
   wire stop_abort = ~running | slot_armed | floor_outside | ~fetch_busy;
   wire stop_drain = running & ~stop_abort;
   wire drain_done = stopping & ~fetch_busy;
-  wire play_end = stop_cmd | scenario_end | underrun | overflow_stop;
 
   assign fetch_kill = (stop_cmd & stop_abort) | scenario_end | underrun | overflow_stop | drain_done;
   assign play_leave = (state_q != PLAY_IDLE) & fetch_kill;
@@ -231,8 +244,10 @@ module hce_seq_play #(
   // ---------------------------------------------------------------------------
   // State, banks and start time
   // ---------------------------------------------------------------------------
-  wire [1:0] bank_return = {2{play_end}} | ({2{group_complete & (slot_end_bank | slot_last)}} &
-                                            {slot_bank, ~slot_bank});
+  wire auto_end = scenario_end | underrun | overflow_stop;
+  wire [1:0] bank_done = {2{auto_end}} | ({2{group_complete & (slot_end_bank | slot_last)}} &
+                                          {slot_bank, ~slot_bank});
+  wire [1:0] bank_return = {2{stop_cmd}} | bank_done;
   wire [1:0] bank_arm = {bank_arm_cmd & bank_arm_bank, bank_arm_cmd & ~bank_arm_bank};
 
   always @(posedge clk or negedge rst_n) begin
@@ -246,7 +261,7 @@ module hce_seq_play #(
       ev_underrun  <= 1'b0;
       ev_overflow  <= 1'b0;
     end else begin
-      ev_bank_free <= owned_q & bank_return;
+      ev_bank_free <= owned_q & bank_done & ~{2{stop_cmd}};
       ev_play_end  <= scenario_end;
       ev_underrun  <= underrun;
       ev_overflow  <= overflow_stop;
@@ -284,9 +299,24 @@ module hce_seq_play #(
     end
   endgenerate
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_q     <= 1'b0;
+      first_age_q <= {FIRST_BITS{1'b0}};
+    end else begin
+      if (play_start) begin
+        first_q     <= 1'b1;
+        first_age_q <= {FIRST_BITS{1'b0}};
+      end else if (transfer || fetch_kill) begin
+        first_q <= 1'b0;
+      end else if (first_age_q != FIRST_DUE) begin
+        first_age_q <= first_age_q + 1'b1;
+      end
+    end
+  end
+
   assign play_armed   = (state_q == PLAY_ARMED);
-  assign play_running = running | stopping;
-  assign play_idle    = (state_q == PLAY_IDLE);
+  assign play_running = running;
   assign owned        = owned_q;
   assign count0       = count_q[0];
   assign count1       = count_q[1];

@@ -7,14 +7,17 @@ module hce_seq_ram #(
 ) (
     clk,
     rst_n,
-    host_start,
     host_write,
-    host_bank,
-    host_record,
-    host_word,
-    host_wdata,
-    host_done,
-    host_rdata,
+    host_write_bank,
+    host_write_record,
+    host_write_word,
+    host_write_data,
+    host_read,
+    host_read_bank,
+    host_read_record,
+    host_read_word,
+    host_read_done,
+    host_read_data,
     fetch_req,
     fetch_bank,
     fetch_record,
@@ -55,14 +58,17 @@ module hce_seq_ram #(
 
   input wire clk;
   input wire rst_n;
-  input wire host_start;
   input wire host_write;
-  input wire host_bank;
-  input wire [RECORD_BITS-1:0] host_record;
-  input wire [3:0] host_word;
-  input wire [DW-1:0] host_wdata;
-  output wire host_done;
-  output wire [DW-1:0] host_rdata;
+  input wire host_write_bank;
+  input wire [RECORD_BITS-1:0] host_write_record;
+  input wire [3:0] host_write_word;
+  input wire [DW-1:0] host_write_data;
+  input wire host_read;
+  input wire host_read_bank;
+  input wire [RECORD_BITS-1:0] host_read_record;
+  input wire [3:0] host_read_word;
+  output reg host_read_done;
+  output reg [DW-1:0] host_read_data;
   input wire fetch_req;
   input wire fetch_bank;
   input wire [RECORD_BITS-1:0] fetch_record;
@@ -72,82 +78,68 @@ module hce_seq_ram #(
   output wire [1:0] shadow_change;
 
   // ---------------------------------------------------------------------------
-  // Host request hold
+  // Read port use
   // ---------------------------------------------------------------------------
-  reg host_wait_q;
-  reg host_write_q;
-  reg host_bank_q;
-  reg [RECORD_BITS-1:0] host_record_q;
-  reg [3:0] host_word_q;
-  reg [DW-1:0] host_wdata_q;
+  // A host write reads its record in the decision clock, merges one word in
+  // the next and stores it at the edge after. The host writes only banks it
+  // owns and the fetch reads only banks the sequencer owns, so the two never
+  // meet on a bank. A host read waits for a clock in which the fetch leaves
+  // its bank alone.
+  reg read_wait_q;
+  reg read_bank_q;
+  reg [RECORD_BITS-1:0] read_record_q;
+  reg [3:0] read_word_q;
 
-  wire host_pending = host_start | host_wait_q;
-  wire req_write = host_wait_q ? host_write_q : host_write;
-  wire req_bank = host_wait_q ? host_bank_q : host_bank;
-  wire [RECORD_BITS-1:0] req_record = host_wait_q ? host_record_q : host_record;
+  wire read_pending = host_read | read_wait_q;
+  wire read_bank = read_wait_q ? read_bank_q : host_read_bank;
+  wire [RECORD_BITS-1:0] read_record = read_wait_q ? read_record_q : host_read_record;
+  wire read_grant = read_pending & ~(fetch_req & (fetch_bank == read_bank)) &
+      ~(host_write & (host_write_bank == read_bank));
 
-  always @(posedge clk) begin
-    if (host_start) begin
-      host_write_q  <= host_write;
-      host_bank_q   <= host_bank;
-      host_record_q <= host_record;
-      host_word_q   <= host_word;
-      host_wdata_q  <= host_wdata & WORD_MASKS[host_word*DW+:DW];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Read port arbitration
-  // ---------------------------------------------------------------------------
-  // The fetch goes first, but a host access that has waited one clock takes
-  // the port, so the host never waits longer. The clock after a host write
-  // grant is the write itself, and the fetch keeps off that bank to avoid a
-  // read of the record being written.
-  reg host_data_q;
-  reg host_data_write_q;
-  reg host_data_bank_q;
-
-  wire write_busy = host_data_q & host_data_write_q;
-  wire fetch_clash = fetch_req && (fetch_bank == req_bank);
-  wire host_grant = host_pending & (host_wait_q | ~fetch_clash);
-  wire fetch_block = (host_grant && (req_bank == fetch_bank)) ||
-      (write_busy && (host_data_bank_q == fetch_bank));
-
-  assign fetch_grant = fetch_req & ~fetch_block;
+  assign fetch_grant = fetch_req & ~(host_write & (host_write_bank == fetch_bank));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_wait_q       <= 1'b0;
-      host_data_q       <= 1'b0;
-      host_data_write_q <= 1'b0;
-      host_data_bank_q  <= 1'b0;
+      read_wait_q <= 1'b0;
     end else begin
-      host_wait_q       <= host_pending & ~host_grant;
-      host_data_q       <= host_grant;
-      host_data_write_q <= req_write;
-      host_data_bank_q  <= req_bank;
+      read_wait_q <= read_pending & ~read_grant;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (host_read) begin
+      read_bank_q   <= host_read_bank;
+      read_record_q <= host_read_record;
+      read_word_q   <= host_read_word;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------
+  reg merge_q;
+  reg merge_bank_q;
+  reg [RECORD_BITS-1:0] merge_record_q;
+  reg [3:0] merge_word_q;
+  reg [DW-1:0] merge_data_q;
+  reg [RW-1:0] merged;
+
   wire [1:0] rd_en;
   wire [2*RECORD_BITS-1:0] rd_addr;
   wire [1:0] wr_en;
   wire [2*RW-1:0] rd_data;
-  reg fetch_data_bank_q;
-  reg [RW-1:0] merged;
 
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      wire host_here = host_grant && (req_bank == bank);
+      wire write_here = host_write && (host_write_bank == bank);
+      wire read_here = read_grant && (read_bank == bank);
       wire fetch_here = fetch_grant && (fetch_bank == bank);
 
-      assign rd_en[bank] = host_here | fetch_here;
-      assign rd_addr[bank*RECORD_BITS+:RECORD_BITS] = host_here ? req_record : fetch_record;
-      assign wr_en[bank] = write_busy && (host_data_bank_q == bank);
+      assign rd_en[bank] = write_here | read_here | fetch_here;
+      assign rd_addr[bank*RECORD_BITS+:RECORD_BITS] = write_here ? host_write_record :
+          read_here ? read_record : fetch_record;
+      assign wr_en[bank] = merge_q && (merge_bank_q == bank);
 
       hce_ram_1r1w #(
           .DEPTH(BANK_RECORDS),
@@ -155,7 +147,7 @@ module hce_seq_ram #(
       ) u_ram (
           .clk    (clk),
           .wr_en  (wr_en[bank]),
-          .wr_addr(host_record_q),
+          .wr_addr(merge_record_q),
           .wr_data(merged),
           .rd_en  (rd_en[bank]),
           .rd_addr(rd_addr[bank*RECORD_BITS+:RECORD_BITS]),
@@ -164,51 +156,100 @@ module hce_seq_ram #(
     end
   endgenerate
 
+  reg fetch_data_bank_q;
+  reg read_data_q;
+  reg read_data_bank_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_data_q    <= 1'b0;
+      host_read_done <= 1'b0;
+    end else begin
+      read_data_q    <= read_grant;
+      host_read_done <= read_data_q;
+    end
+  end
+
   always @(posedge clk) begin
     if (fetch_grant) begin
       fetch_data_bank_q <= fetch_bank;
+    end
+    if (read_grant) begin
+      read_data_bank_q <= read_bank;
+    end
+    if (read_data_q) begin
+      host_read_data <= rd_data[read_data_bank_q*RW+read_word_q*DW+:DW];
     end
   end
 
   assign fetch_data = rd_data[fetch_data_bank_q*RW+:RW];
 
   // ---------------------------------------------------------------------------
-  // Host word and write merge
+  // Word merge
   // ---------------------------------------------------------------------------
-  // The write takes the whole record just read and replaces one word. The
-  // host owns the bank it writes, so no fetch can change the record between
-  // the read and the write.
-  wire [RW-1:0] host_record_data = rd_data[host_data_bank_q*RW+:RW];
+  // Writes to one record in consecutive clocks meet a read at the edge of the
+  // previous store, whose result is undefined, so the merge then starts from
+  // the record stored at that edge.
+  reg last_q;
+  reg last_bank_q;
+  reg [RECORD_BITS-1:0] last_record_q;
+  reg [RW-1:0] last_data_q;
+
+  wire follows = last_q && (last_bank_q == merge_bank_q) && (last_record_q == merge_record_q);
+  wire [RW-1:0] merge_base = follows ? last_data_q : rd_data[merge_bank_q*RW+:RW];
 
   integer word_index;
   always @(*) begin
-    merged = host_record_data;
+    merged = merge_base;
     for (word_index = 0; word_index < HCE_REC_WORDS; word_index = word_index + 1) begin
-      if (host_word_q == word_index[3:0]) begin
-        merged[word_index*DW+:DW] = host_wdata_q;
+      if (merge_word_q == word_index[3:0]) begin
+        merged[word_index*DW+:DW] = merge_data_q;
       end
     end
   end
 
-  assign host_done  = host_data_q;
-  assign host_rdata = host_record_data[host_word_q*DW+:DW];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_q <= 1'b0;
+      last_q  <= 1'b0;
+    end else begin
+      merge_q <= host_write;
+      last_q  <= merge_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (host_write) begin
+      merge_bank_q   <= host_write_bank;
+      merge_record_q <= host_write_record;
+      merge_word_q   <= host_write_word;
+      merge_data_q   <= host_write_data & WORD_MASKS[host_write_word*DW+:DW];
+    end
+    if (merge_q) begin
+      last_bank_q   <= merge_bank_q;
+      last_record_q <= merge_record_q;
+      last_data_q   <= merged;
+    end
+  end
 
   // ---------------------------------------------------------------------------
-  // LAST_GROUP shadow
+  // LAST_GROUP flags
   // ---------------------------------------------------------------------------
+  // Updated by a CONTROL word write at its decision, one clock before the
+  // RAM holds it, so arming never waits for the RAM.
   reg [2*BANK_RECORDS-1:0] shadow_q;
 
-  wire control_write = write_busy && (host_word_q == HCE_W_CONTROL);
+  wire control_write = host_write && (host_write_word == HCE_W_CONTROL);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_q <= {(2 * BANK_RECORDS) {1'b0}};
     end else if (control_write) begin
-      shadow_q[{host_data_bank_q, host_record_q}] <= host_wdata_q[HCE_C_LAST_GROUP];
+      shadow_q[{host_write_bank, host_write_record}] <= host_write_data[HCE_C_LAST_GROUP];
     end
   end
 
   assign shadow_last   = shadow_q;
-  assign shadow_change = {control_write & host_data_bank_q, control_write & ~host_data_bank_q};
+  assign shadow_change = {control_write & host_write_bank, control_write & ~host_write_bank};
 
 endmodule

@@ -1,5 +1,5 @@
 // ============================================================================
-// hce_regs_bind.sv  Binds the register checker into hce_regs
+// hce_regs_bind.sv  Binds the register checkers into hce_regs
 // ============================================================================
 
 bind hce_regs hce_regs_checker u_hce_regs_checker (
@@ -23,13 +23,27 @@ bind hce_regs hce_regs_checker u_hce_regs_checker (
     .s_axi_rvalid (s_axi_rvalid),
     .s_axi_rready (s_axi_rready),
     .irq          (irq),
-    .status       (status_q),
-    .irq_en       (irq_en_q),
     .regs_count   (regs_count),
-    .host_req     (host_req),
-    .host_we      (host_we),
-    .host_addr    (host_addr),
-    .host_wdata   (host_wdata),
+    .wr_valid_s0  (wr_valid_s0),
+    .rd_valid_s0  (rd_valid_s0),
+    .rd_addr_s0   (rd_addr_s0),
+    .b_push       (b_push),
+    .r_push       (r_push),
+    .host_wr_valid(host_wr_valid),
+    .host_wr_addr (host_wr_addr),
+    .host_rd_valid(host_rd_valid),
+    .host_rd_addr (host_rd_addr),
     .host_count   (host_count),
-    .host_ack     (host_ack)
+    .host_ram_done(host_ram_done)
+);
+
+bind hce_regs_file hce_regs_file_checker u_hce_regs_file_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .irq       (irq),
+    .status    (status_q),
+    .irq_en    (irq_en_q),
+    .clear     (clear_s3),
+    .flags     (write_flags_s3),
+    .event_set (event_set)
 );

@@ -3,8 +3,10 @@
 // ============================================================================
 
 module hce_regs_checker #(
-    parameter int REG_ACK_LIMIT = 4,
-    parameter int RAM_ACK_LIMIT = 28
+    parameter int WRITES   = 8,
+    parameter int READS    = 8,
+    parameter int READ_LAT = 4,
+    parameter int RAM_READ = 32
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -26,15 +28,18 @@ module hce_regs_checker #(
     input logic        s_axi_rvalid,
     input logic        s_axi_rready,
     input logic        irq,
-    input logic [10:0] status,
-    input logic [10:0] irq_en,
     input logic [63:0] regs_count,
-    input logic        host_req,
-    input logic        host_we,
-    input logic [14:0] host_addr,
-    input logic [31:0] host_wdata,
+    input logic        wr_valid_s0,
+    input logic        rd_valid_s0,
+    input logic [14:0] rd_addr_s0,
+    input logic        b_push,
+    input logic        r_push,
+    input logic        host_wr_valid,
+    input logic [14:0] host_wr_addr,
+    input logic        host_rd_valid,
+    input logic [14:0] host_rd_addr,
     input logic [63:0] host_count,
-    input logic        host_ack
+    input logic        host_ram_done
 );
 
   // The first edge is not judged. With a random start state a reset net that
@@ -51,7 +56,7 @@ module hce_regs_checker #(
   a_quiet_in_reset :
   assert property (@(posedge clk)
       judged && !rst_n |-> !(s_axi_awready || s_axi_wready || s_axi_arready ||
-                   s_axi_bvalid || s_axi_rvalid || irq || host_req))
+                   s_axi_bvalid || s_axi_rvalid || irq || host_wr_valid || host_rd_valid))
   else $fatal(1, "a_quiet_in_reset");
 
   // The ready outputs follow the reset without waiting for a clock
@@ -105,13 +110,16 @@ module hce_regs_checker #(
   else $fatal(1, "a_rdata_zero_on_error");
 
   // --------------------------------------------------------------------------
-  // One response per request, one transfer in flight per channel
+  // Credit and queues
   // --------------------------------------------------------------------------
   int unsigned aw_count;
   int unsigned w_count;
   int unsigned b_count;
   int unsigned ar_count;
   int unsigned r_count;
+  int unsigned accept_count;
+  int unsigned b_push_count;
+  int unsigned r_push_count;
 
   wire aw_hs = s_axi_awvalid & s_axi_awready;
   wire w_hs = s_axi_wvalid & s_axi_wready;
@@ -121,17 +129,23 @@ module hce_regs_checker #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_count <= 0;
-      w_count  <= 0;
-      b_count  <= 0;
-      ar_count <= 0;
-      r_count  <= 0;
+      aw_count     <= 0;
+      w_count      <= 0;
+      b_count      <= 0;
+      ar_count     <= 0;
+      r_count      <= 0;
+      accept_count <= 0;
+      b_push_count <= 0;
+      r_push_count <= 0;
     end else begin
-      aw_count <= aw_count + aw_hs;
-      w_count  <= w_count + w_hs;
-      b_count  <= b_count + b_hs;
-      ar_count <= ar_count + ar_hs;
-      r_count  <= r_count + r_hs;
+      aw_count     <= aw_count + aw_hs;
+      w_count      <= w_count + w_hs;
+      b_count      <= b_count + b_hs;
+      ar_count     <= ar_count + ar_hs;
+      r_count      <= r_count + r_hs;
+      accept_count <= accept_count + wr_valid_s0;
+      b_push_count <= b_push_count + b_push;
+      r_push_count <= r_push_count + r_push;
     end
   end
 
@@ -142,66 +156,93 @@ module hce_regs_checker #(
   a_r_after_request :
   assert property (@(posedge clk) disable iff (!rst_n || !judged) s_axi_rvalid |-> r_count < ar_count)
   else $fatal(1, "a_r_after_request");
-  a_aw_one_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n || !judged) aw_hs |-> aw_count == b_count)
-  else $fatal(1, "a_aw_one_in_flight");
-  a_w_one_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n || !judged) w_hs |-> w_count == b_count)
-  else $fatal(1, "a_w_one_in_flight");
-  a_ar_one_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n || !judged) ar_hs |-> ar_count == r_count)
-  else $fatal(1, "a_ar_one_in_flight");
+
+  // AW and W are paired one to one, so neither channel runs ahead by two
+  a_aw_w_paired :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      (aw_count <= w_count + 1) && (w_count <= aw_count + 1))
+  else $fatal(1, "a_aw_w_paired");
+  a_write_credit :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged) aw_count - b_count <= WRITES)
+  else $fatal(1, "a_write_credit");
+  a_read_credit :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged) ar_count - r_count <= READS)
+  else $fatal(1, "a_read_credit");
+
+  // The queues hold exactly the answered requests not yet taken
+  a_b_queue_level :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      s_axi_bvalid == (b_push_count != b_count) && b_push_count - b_count <= WRITES)
+  else $fatal(1, "a_b_queue_level");
+  a_r_queue_level :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      s_axi_rvalid == (r_push_count != r_count) && r_push_count - r_count <= READS)
+  else $fatal(1, "a_r_queue_level");
 
   // --------------------------------------------------------------------------
-  // Host port
+  // Pipeline timing
   // --------------------------------------------------------------------------
-  logic host_open;
-  int unsigned host_age;
-  logic host_ram_read;
+  a_accept_is_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      wr_valid_s0 |-> accept_count < aw_count && accept_count < w_count)
+  else $fatal(1, "a_accept_is_handshake");
+  a_write_response_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      wr_valid_s0 |-> ##3 b_push)
+  else $fatal(1, "a_write_response_fixed");
+  a_write_response_only :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      b_push |-> $past(wr_valid_s0, 3))
+  else $fatal(1, "a_write_response_only");
+  a_read_response_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      rd_valid_s0 && !rd_addr_s0[14] |-> ##READ_LAT r_push)
+  else $fatal(1, "a_read_response_fixed");
+
+  // --------------------------------------------------------------------------
+  // Scenario RAM reads
+  // --------------------------------------------------------------------------
+  logic ram_open;
+  int unsigned ram_age;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_open     <= 1'b0;
-      host_age      <= 0;
-      host_ram_read <= 1'b0;
-    end else if (host_req) begin
-      host_open     <= 1'b1;
-      host_age      <= 1;
-      host_ram_read <= !host_we && host_addr[14];
-    end else if (host_ack) begin
-      host_open <= 1'b0;
-      host_age  <= 0;
-    end else if (host_open) begin
-      host_age <= host_age + 1;
+      ram_open <= 1'b0;
+      ram_age  <= 0;
+    end else if (ar_hs && s_axi_araddr[14]) begin
+      ram_open <= 1'b1;
+      ram_age  <= 1;
+    end else if (host_ram_done) begin
+      ram_open <= 1'b0;
+      ram_age  <= 0;
+    end else if (ram_open) begin
+      ram_age <= ram_age + 1;
     end
   end
 
-  a_host_one_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n || !judged) host_req |-> !host_open)
-  else $fatal(1, "a_host_one_outstanding");
-  a_host_ack_expected :
-  assert property (@(posedge clk) disable iff (!rst_n || !judged) host_ack |-> host_open)
-  else $fatal(1, "a_host_ack_expected");
-  a_host_ack_bound :
+  a_ram_read_alone :
   assert property (@(posedge clk) disable iff (!rst_n || !judged)
-      host_open |-> host_age <= (host_ram_read ? RAM_ACK_LIMIT : REG_ACK_LIMIT))
-  else $fatal(1, "a_host_ack_bound");
-  a_host_payload_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !judged)
-      host_open |-> $stable(host_we) && $stable(host_addr) && $stable(host_wdata) &&
-                    $stable(host_count))
-  else $fatal(1, "a_host_payload_held");
-  a_host_word_address :
-  assert property (@(posedge clk) disable iff (!rst_n || !judged) host_req |-> host_addr[1:0] == 2'b00)
-  else $fatal(1, "a_host_word_address");
+      ram_open |-> !(aw_hs || w_hs || ar_hs))
+  else $fatal(1, "a_ram_read_alone");
+  a_ram_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged) host_ram_done |-> ram_open)
+  else $fatal(1, "a_ram_done_expected");
+  a_ram_read_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged) ram_open |-> ram_age < RAM_READ)
+  else $fatal(1, "a_ram_read_bound");
 
   // --------------------------------------------------------------------------
-  // Interrupt and sample count
+  // Host port and sample count
   // --------------------------------------------------------------------------
-  a_irq_registered :
+  a_host_word_address :
   assert property (@(posedge clk) disable iff (!rst_n || !judged)
-      $past(rst_n) |-> irq == $past(|(status & irq_en)))
-  else $fatal(1, "a_irq_registered");
+      (host_wr_valid |-> host_wr_addr[1:0] == 2'b00) and
+      (host_rd_valid |-> host_rd_addr[1:0] == 2'b00))
+  else $fatal(1, "a_host_word_address");
+  a_host_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      $past(rst_n) |-> host_count == $past(regs_count))
+  else $fatal(1, "a_host_count");
   a_count_step :
   assert property (@(posedge clk) disable iff (!rst_n || !judged)
       $past(rst_n) |-> regs_count == $past(regs_count) + 64'd4)
@@ -209,5 +250,49 @@ module hce_regs_checker #(
   a_count_start :
   assert property (@(posedge clk) disable iff (!rst_n || !judged) !$past(rst_n) |-> regs_count == 64'd0)
   else $fatal(1, "a_count_start");
+
+endmodule
+
+// ============================================================================
+// Status and interrupt, bound into hce_regs_file
+// ============================================================================
+
+module hce_regs_file_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        irq,
+    input logic [10:0] status,
+    input logic [10:0] irq_en,
+    input logic [10:0] clear,
+    input logic [10:0] flags,
+    input logic [10:0] event_set
+);
+
+  logic judged = 1'b0;
+
+  always @(posedge clk) begin
+    judged <= 1'b1;
+  end
+
+  a_irq_registered :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      $past(rst_n) |-> irq == $past(|(status & irq_en)))
+  else $fatal(1, "a_irq_registered");
+
+  // A flag falls only by a clear, and rises only by an event or a write
+  a_status_falls_by_clear :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      $past(rst_n) |-> ($past(status) & ~status & ~$past(clear)) == 11'd0)
+  else $fatal(1, "a_status_falls_by_clear");
+  a_status_rises_by_event :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      $past(rst_n) |-> (status & ~$past(status) & ~$past(event_set | flags)) == 11'd0)
+  else $fatal(1, "a_status_rises_by_event");
+
+  // An event in the clock of a clear survives it
+  a_event_survives_clear :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      $past(rst_n) |-> (($past(event_set | flags)) & ~status) == 11'd0)
+  else $fatal(1, "a_event_survives_clear");
 
 endmodule

@@ -9,15 +9,25 @@ module hce_seq_checker #(
     parameter int GROUP_MAX = 12,
     parameter int BANK_RECORDS = 128,
     parameter int STABLE_BEFORE = 8,
-    parameter int ACK_LIMIT = 4,
     parameter int APPLY_DELAY = 3,
     parameter int FETCH_BOUND = 20
 ) (
     input logic                            clk,
     input logic                            rst_n,
     input logic [          TIME_WIDTH-1:0] regs_count,
-    input logic                            host_req,
-    input logic                            host_ack,
+    input logic                            commit_cmd,
+    input logic                            cancel_cmd,
+    input logic                            start_cmd,
+    input logic                            arm_cmd,
+    input logic                            stop_cmd,
+    input logic                            bank_arm_cmd,
+    input logic                            ram_write,
+    input logic                            ram_write_bank,
+    input logic [                     1:0] owned,
+    input logic                            fetch_bank,
+    input logic                            stop_hold,
+    input logic                            stopping,
+    input logic                            host_live,
     input logic [    TAPS*FIELD_WIDTH-1:0] seq_pend_fields,
     input logic [                TAPS-1:0] seq_pend_mask,
     input logic                            seq_pend_valid,
@@ -30,7 +40,6 @@ module hce_seq_checker #(
     input logic                            pend_group,
     input logic                            pend_late,
     input logic                            pend_commit,
-    input logic                            pend_live,
     input logic                            pend_drain,
     input logic                            play_running,
     input logic                            commit_accept,
@@ -276,27 +285,32 @@ module hce_seq_checker #(
 
   // A slot holds a host commit or a group, a late slot is a group that is
   // never applied, and a group not kept by a stop belongs to running playback
+  // until the clock after its completion ends playback
   a_slot_kind :
   assert property (@(posedge clk) disable iff (!rst_n || !judged)
       pend_armed |-> (pend_commit || pend_group) && (!pend_late || (pend_group && !pend_commit)))
   else $fatal(1, "a_slot_kind");
   a_host_slot_live :
   assert property (@(posedge clk) disable iff (!rst_n || !judged)
-      pend_armed && !pend_group |-> pend_live)
+      pend_armed && !pend_group |-> host_live)
   else $fatal(1, "a_host_slot_live");
   a_group_slot_owner :
   assert property (@(posedge clk) disable iff (!rst_n || !judged)
-      pend_armed && pend_group |-> pend_drain ? pend_live : play_running)
+      pend_armed && pend_group && !slot_done |-> pend_drain || play_running)
   else $fatal(1, "a_group_slot_owner");
 
+  // A host commit accepted in the clock of the commit before it is loaded at
+  // the edge that retires that commit
   a_load_when_free :
-  assert property (@(posedge clk) disable iff (!rst_n || !judged) pend_load |-> !pend_armed)
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      pend_load |-> !pend_armed || (slot_end && commit_accept))
   else $fatal(1, "a_load_when_free");
   a_end_needs_slot :
   assert property (@(posedge clk) disable iff (!rst_n || !judged) slot_end |-> pend_armed)
   else $fatal(1, "a_end_needs_slot");
   a_end_once :
-  assert property (@(posedge clk) disable iff (!rst_n || !judged) slot_end |=> !pend_armed)
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      slot_end && !pend_load |=> !pend_armed)
   else $fatal(1, "a_end_once");
   a_end_in_order :
   assert property (@(posedge clk) disable iff (!rst_n || !judged)
@@ -353,32 +367,35 @@ module hce_seq_checker #(
   // --------------------------------------------------------------------------
   // Host port
   // --------------------------------------------------------------------------
-  logic host_open;
-  int unsigned host_age;
+  // One write is decided per clock, so at most one command acts
+  a_one_command :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      $onehot0({commit_cmd, cancel_cmd, start_cmd, arm_cmd, stop_cmd, bank_arm_cmd, stage_write,
+                ram_write}))
+  else $fatal(1, "a_one_command");
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      host_open <= 1'b0;
-      host_age  <= 0;
-    end else if (host_req) begin
-      host_open <= 1'b1;
-      host_age  <= 1;
-    end else if (host_ack) begin
-      host_open <= 1'b0;
-      host_age  <= 0;
-    end else if (host_open) begin
-      host_age <= host_age + 1;
-    end
-  end
+  // The host writes only banks it owns, and never beside the fetch
+  a_ram_write_host_bank :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged) ram_write |-> !owned[ram_write_bank])
+  else $fatal(1, "a_ram_write_host_bank");
+  a_fetch_own_bank :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      fetch_req && !stopping |-> owned[fetch_bank])
+  else $fatal(1, "a_fetch_own_bank");
+  a_no_bank_clash :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      !(ram_write && fetch_grant && ram_write_bank == fetch_bank))
+  else $fatal(1, "a_no_bank_clash");
 
-  a_one_request :
-  assert property (@(posedge clk) disable iff (!rst_n || !judged) host_req |-> !host_open)
-  else $fatal(1, "a_one_request");
-  a_ack_answers :
-  assert property (@(posedge clk) disable iff (!rst_n || !judged) host_ack |-> host_open)
-  else $fatal(1, "a_ack_answers");
-  a_ack_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || !judged) host_open |-> host_age <= ACK_LIMIT)
-  else $fatal(1, "a_ack_bound");
+  // A stop drains the group being fetched within the clocks in which host
+  // commands are refused, so no host write meets a draining fetch
+  a_drain_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      stopping && !$past(stop_cmd) |-> stop_hold)
+  else $fatal(1, "a_drain_in_hold");
+  a_commit_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      commit_cmd |-> !stop_hold && !stopping)
+  else $fatal(1, "a_commit_when_free");
 
 endmodule

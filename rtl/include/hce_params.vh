@@ -85,3 +85,15 @@ localparam HCE_COMMIT_LEAD      = 64;
 localparam HCE_S_MIN            = 128;
 localparam HCE_GROUP_MAX        = 12;
 localparam HCE_RAM_READ_BOUND   = 32;   // host read of scenario RAM, clocks
+
+// ----------------------------------------------------------------------------
+// Host path
+// ----------------------------------------------------------------------------
+// A write accepted at E(k) is decoded in clock k, decided in clock k + 2 and
+// performed at E(k + HCE_HOST_DEPTH). Register read data is ready at
+// E(k + HCE_LAT_REG_READ).
+localparam HCE_HOST_DEPTH       = 3;
+localparam HCE_LAT_REG_READ     = 5;
+localparam HCE_HOST_WRITES      = 8;    // writes outstanding, B queue depth
+localparam HCE_HOST_READS       = 8;    // reads outstanding, R queue depth
+localparam HCE_STOP_HOLD        = HCE_COMMIT_LEAD / 4 - 1;  // clocks refused after a stop

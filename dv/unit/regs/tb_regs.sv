@@ -85,21 +85,27 @@ module tb_regs;
   logic [63:0] comb_sat_q = '0;
 
   logic seq_ev_late;
-  logic seq_ev_busy;
   logic seq_ev_prog_err;
   logic seq_ev_underrun;
   logic seq_ev_commit;
   logic seq_ev_bank0_free;
   logic seq_ev_bank1_free;
   logic seq_ev_play_end;
-  logic host_req;
-  logic host_we;
-  logic [14:0] host_addr;
-  logic [31:0] host_wdata;
+  logic host_wr_valid;
+  logic [14:0] host_wr_addr;
+  logic [31:0] host_wr_data;
+  logic host_rd_valid;
+  logic [14:0] host_rd_addr;
   logic [63:0] host_count;
-  logic host_ack;
-  logic [31:0] host_rdata;
-  logic host_err;
+  logic host_wr_err;
+  logic host_wr_late;
+  logic host_wr_busy;
+  logic host_wr_prog_err;
+  logic [1:0] host_wr_bank_free;
+  logic [31:0] host_rd_data;
+  logic host_rd_err;
+  logic host_ram_done;
+  logic [31:0] host_ram_data;
   logic [12*341-1:0] seq_pend_fields;
   logic [11:0] seq_pend_mask;
   logic seq_pend_valid;
@@ -148,35 +154,48 @@ module tb_regs;
       .comb_sat_i       (comb_sat_i),
       .comb_sat_q       (comb_sat_q),
       .seq_ev_late      (seq_ev_late),
-      .seq_ev_busy      (seq_ev_busy),
       .seq_ev_prog_err  (seq_ev_prog_err),
       .seq_ev_underrun  (seq_ev_underrun),
       .seq_ev_commit    (seq_ev_commit),
       .seq_ev_bank0_free(seq_ev_bank0_free),
       .seq_ev_bank1_free(seq_ev_bank1_free),
       .seq_ev_play_end  (seq_ev_play_end),
-      .host_req         (host_req),
-      .host_we          (host_we),
-      .host_addr        (host_addr),
-      .host_wdata       (host_wdata),
+      .host_wr_valid    (host_wr_valid),
+      .host_wr_addr     (host_wr_addr),
+      .host_wr_data     (host_wr_data),
+      .host_rd_valid    (host_rd_valid),
+      .host_rd_addr     (host_rd_addr),
       .host_count       (host_count),
-      .host_ack         (host_ack),
-      .host_rdata       (host_rdata),
-      .host_err         (host_err)
+      .host_wr_err      (host_wr_err),
+      .host_wr_late     (host_wr_late),
+      .host_wr_busy     (host_wr_busy),
+      .host_wr_prog_err (host_wr_prog_err),
+      .host_wr_bank_free(host_wr_bank_free),
+      .host_rd_data     (host_rd_data),
+      .host_rd_err      (host_rd_err),
+      .host_ram_done    (host_ram_done),
+      .host_ram_data    (host_ram_data)
   );
 
   hce_seq u_seq (
       .clk              (clk),
       .rst_n            (rst_n),
       .regs_count       (regs_count),
-      .host_req         (host_req),
-      .host_we          (host_we),
-      .host_addr        (host_addr),
-      .host_wdata       (host_wdata),
+      .host_wr_valid    (host_wr_valid),
+      .host_wr_addr     (host_wr_addr),
+      .host_wr_data     (host_wr_data),
+      .host_rd_valid    (host_rd_valid),
+      .host_rd_addr     (host_rd_addr),
       .host_count       (host_count),
-      .host_ack         (host_ack),
-      .host_rdata       (host_rdata),
-      .host_err         (host_err),
+      .host_wr_err      (host_wr_err),
+      .host_wr_late     (host_wr_late),
+      .host_wr_busy     (host_wr_busy),
+      .host_wr_prog_err (host_wr_prog_err),
+      .host_wr_bank_free(host_wr_bank_free),
+      .host_rd_data     (host_rd_data),
+      .host_rd_err      (host_rd_err),
+      .host_ram_done    (host_ram_done),
+      .host_ram_data    (host_ram_data),
       .regs_trig        (regs_trig),
       .regs_trig_time   (regs_trig_time),
       .seq_pend_fields  (seq_pend_fields),
@@ -185,7 +204,6 @@ module tb_regs;
       .seq_apply        (seq_apply),
       .seq_apply_lane   (seq_apply_lane),
       .seq_ev_late      (seq_ev_late),
-      .seq_ev_busy      (seq_ev_busy),
       .seq_ev_prog_err  (seq_ev_prog_err),
       .seq_ev_underrun  (seq_ev_underrun),
       .seq_ev_commit    (seq_ev_commit),
@@ -346,28 +364,45 @@ module tb_regs;
       $fatal(1, "E(%0d): apply expected at E(%0d) did not come", k, model.applies[0].edge_k - 1);
   endtask
 
+  // A change of clock j reaches irq between E(j + 2) and E(j + 5), so irq
+  // sampled at edge k is judged when the level was the same after clocks
+  // k - 6 to k - 3.
   task automatic check_irq(longint k);
     int level;
-    model.record_irq(k);
-    if (!(model.irq_at.exists(k - 1) && model.irq_at.exists(k - 4))) return;
-    level = model.irq_at[k-1];
+    if (!(model.irq_at.exists(k - 3) && model.irq_at.exists(k - 6))) return;
+    level = model.irq_at[k-3];
     if (level < 0) return;
-    for (longint j = k - 4; j < k - 1; j++) if (model.irq_at[j] != level) return;
+    for (longint j = k - 6; j < k - 3; j++) if (model.irq_at[j] != level) return;
     if (irq !== level[0]) $fatal(1, "E(%0d): irq %b, expected %0d", k, irq, level);
     irq_checks++;
     if (model.irq_at.exists(k - 16)) model.irq_at.delete(k - 16);
   endtask
 
+  // Requests accepted at the previous edge, taken one edge late so that the
+  // data path events of their clock are known first
+  bit prev_write = 1'b0;
+  bit prev_read = 1'b0;
+  bit [14:0] prev_write_addr;
+  bit [31:0] prev_write_data;
+  bit [3:0] prev_write_strb;
+  bit [14:0] prev_read_addr;
+
   always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      prev_write = 1'b0;
+      prev_read  = 1'b0;
+    end
     if (rst_n === 1'b1 && model != null) begin
       longint k;
+      longint p;
       bit [10:0] events;
       k = cyc;
+      p = k - 1;
       events = '0;
 
-      model.advance(k);
+      model.advance(p);
 
-      // Events sampled at this edge
+      // Events sampled at this edge come from clock p
       events[ST_SAT] = |comb_sat_ev;
       model.exact_events(events, tc_clamp_ev);
       if (trigger === 1'b1 && !trig_level_seen) begin
@@ -376,7 +411,26 @@ module tb_regs;
       end
       trig_level_seen = (trigger === 1'b1);
 
-      // Writes accepted at this edge, then reads
+      // Requests of clock p, the write before the read
+      if (prev_write) begin
+        exp_write_t ew;
+        ew.k = p;
+        ew.addr = prev_write_addr;
+        ew.resp = model.write(p, prev_write_addr, prev_write_data, prev_write_strb);
+        exp_writes.push_back(ew);
+      end
+      if (prev_read) begin
+        exp_read_t er;
+        er.k = p;
+        er.addr = prev_read_addr;
+        er.resp = model.read(p, prev_read_addr, er.data, er.mask, er.kind);
+        exp_reads.push_back(er);
+      end
+      model.record_irq(p);
+      prev_write = 1'b0;
+      prev_read  = 1'b0;
+
+      // Handshakes at this edge
       if (s_axi_awvalid && s_axi_awready) begin
         aw_seen = 1'b1;
         aw_addr_seen = s_axi_awaddr;
@@ -387,21 +441,17 @@ module tb_regs;
         w_strb_seen = s_axi_wstrb;
       end
       if (aw_seen && w_seen) begin
-        exp_write_t ew;
-        ew.k = k;
-        ew.addr = aw_addr_seen;
-        ew.resp = model.write(k, aw_addr_seen, w_data_seen, w_strb_seen);
-        exp_writes.push_back(ew);
+        prev_write = 1'b1;
+        prev_write_addr = aw_addr_seen;
+        prev_write_data = w_data_seen;
+        prev_write_strb = w_strb_seen;
         aw_seen = 1'b0;
         w_seen = 1'b0;
         last_write_k = k;
       end
       if (s_axi_arvalid && s_axi_arready) begin
-        exp_read_t er;
-        er.k = k;
-        er.addr = s_axi_araddr;
-        er.resp = model.read(k, s_axi_araddr, er.data, er.mask, er.kind);
-        exp_reads.push_back(er);
+        prev_read = 1'b1;
+        prev_read_addr = s_axi_araddr;
         last_read_k = k;
       end
 
@@ -414,7 +464,6 @@ module tb_regs;
           $fatal(1, "E(%0d): write %h at E(%0d) answered %0d, expected %0d", k, ew.addr, ew.k,
                  s_axi_bresp, ew.resp);
         last_bresp = s_axi_bresp;
-        model.write_answered(k);
         writes_checked++;
         b_done++;
       end
@@ -424,8 +473,8 @@ module tb_regs;
         if (exp_reads.size() == 0) $fatal(1, "E(%0d): read response with no read", k);
         er = exp_reads.pop_front();
         expected = er.data;
-        if (er.kind == READ_SAT_I) expected = sat_i_hist[er.k+1];
-        if (er.kind == READ_SAT_Q) expected = sat_q_hist[er.k+1];
+        if (er.kind == READ_SAT_I) expected = sat_i_hist[er.k+2];
+        if (er.kind == READ_SAT_Q) expected = sat_q_hist[er.k+2];
         if (s_axi_rresp !== 2'(er.resp) || ((s_axi_rdata ^ expected) & er.mask) !== 0)
           $fatal(1, "E(%0d): read %h at E(%0d) gave %0d %h, expected %0d %h mask %h", k, er.addr,
                  er.k, s_axi_rresp, s_axi_rdata, er.resp, expected, er.mask);
@@ -672,12 +721,13 @@ module tb_regs;
     longint kk;
     bit [31:0] value;
 
-    // A clamp event in the clock after a clear survives it
+    // A clamp event of the clock after a clear survives it. The event of
+    // clock k is sampled at E(k + 1).
     expect_write(A_IRQ_EN, 32'h7FF, OKAY);
     kk = cyc + 4;
     fork
       write_at(kk, A_CLAMP, 32'hFFF);
-      pulse_clamp(kk + 1, 12'h008);
+      pulse_clamp(kk + 2, 12'h008);
     join
     expect_read(A_CLAMP, 32'h008);
     axi_read(A_STATUS);
@@ -685,11 +735,11 @@ module tb_regs;
     wait_clocks(4);
     if (irq !== 1'b1) $fatal(1, "irq low with an enabled flag set");
 
-    // One sampled at the clear's own edge is cleared with it
+    // One of the clear's own clock is cleared with it
     kk = cyc + 4;
     fork
       write_at(kk, A_CLAMP, 32'h00C);
-      pulse_clamp(kk, 12'h004);
+      pulse_clamp(kk + 1, 12'h004);
     join
     expect_read(A_CLAMP, 32'h000);
 
@@ -1221,7 +1271,7 @@ module tb_regs;
       axi_write(A_STAGE + 15'h0010, 32'hDEAD_BEEF, 4'hF, 1, 0);
       axi_read(A_STAGE + 15'h0014, 0);
       begin
-        while (host_req !== 1'b1) @(posedge clk);
+        while (host_wr_valid !== 1'b1) @(posedge clk);
         apply_reset(1.3, 3);
       end
     join

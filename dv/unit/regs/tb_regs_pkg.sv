@@ -82,9 +82,6 @@ package tb_regs_pkg;
     bit [11:0]  clamp;
     bit [31:0]  count_shadow;
     int         irq_at[longint];
-    bit [10:0]  irq_hold_bits;
-    bit         irq_hold_open;
-    longint     irq_hold_end;
 
     bit         format[OUTPUTS];
     bit [15:0]  atten[OUTPUTS];
@@ -127,9 +124,6 @@ package tb_regs_pkg;
       clamp = '0;
       count_shadow = '0;
       irq_at.delete();
-      irq_hold_bits = '0;
-      irq_hold_open = 1'b0;
-      irq_hold_end = -1;
       for (int o = 0; o < OUTPUTS; o++) begin
         format[o] = 1'b0;
         atten[o] = 16'h8000;
@@ -197,7 +191,7 @@ package tb_regs_pkg;
         if (mask[b]) begin
           bit open = 1'b0;
           foreach (windows[i]) begin
-            if (windows[i].bit_index == b && windows[i].lo <= k && k <= windows[i].hi) begin
+            if (windows[i].bit_index == b && windows[i].lo <= k && k < windows[i].hi) begin
               windows[i].cleared = 1'b1;
               open = 1'b1;
             end
@@ -224,26 +218,16 @@ package tb_regs_pkg;
       end
     endfunction
 
-    // A flag raised by a write to the sequencer may reach the status register
-    // at any clock up to the write response, so until then the interrupt is
-    // undecided for it.
+    // A flag raised by a write is set in the order of the write
     function void hold_flag(int b);
-      if (flag[b] != FLAG_SET) irq_hold_bits[b] = 1'b1;
-      irq_hold_open = 1'b1;
       flag[b] = FLAG_SET;
-    endfunction
-
-    function void write_answered(longint k);
-      if (irq_hold_open) irq_hold_end = k + 2;
-      irq_hold_open = 1'b0;
     endfunction
 
     // Interrupt level implied by the state after clock k, -1 when undecided
     function void record_irq(longint k);
       int level = 0;
-      if (!irq_hold_open && k > irq_hold_end) irq_hold_bits = '0;
       for (int b = 0; b < STATUS_BITS; b++) begin
-        if (irq_en[b] && flag[b] == FLAG_SET && !irq_hold_bits[b]) level = 1;
+        if (irq_en[b] && flag[b] == FLAG_SET) level = 1;
         else if (irq_en[b] && flag[b] != FLAG_CLEAR && level == 0) level = -1;
       end
       irq_at[k] = level;
@@ -441,7 +425,7 @@ package tb_regs_pkg;
         pend_live = 1'b1;
         pend_time = t;
         pend_tag = ap.tag;
-        add_window(ST_COMMIT, m, m + 6, ap.tag);
+        add_window(ST_COMMIT, m, m, ap.tag);
         accepted_commits++;
       end
       return OKAY;

@@ -52,21 +52,27 @@ module tb_seq;
   logic [1:0] regs_sat_clear;
 
   logic seq_ev_late;
-  logic seq_ev_busy;
   logic seq_ev_prog_err;
   logic seq_ev_underrun;
   logic seq_ev_commit;
   logic seq_ev_bank0_free;
   logic seq_ev_bank1_free;
   logic seq_ev_play_end;
-  logic host_req;
-  logic host_we;
-  logic [14:0] host_addr;
-  logic [31:0] host_wdata;
+  logic host_wr_valid;
+  logic [14:0] host_wr_addr;
+  logic [31:0] host_wr_data;
+  logic host_rd_valid;
+  logic [14:0] host_rd_addr;
   logic [63:0] host_count;
-  logic host_ack;
-  logic [31:0] host_rdata;
-  logic host_err;
+  logic host_wr_err;
+  logic host_wr_late;
+  logic host_wr_busy;
+  logic host_wr_prog_err;
+  logic [1:0] host_wr_bank_free;
+  logic [31:0] host_rd_data;
+  logic host_rd_err;
+  logic host_ram_done;
+  logic [31:0] host_ram_data;
   logic [TAPS*FIELD_WIDTH-1:0] seq_pend_fields;
   logic [TAPS-1:0] seq_pend_mask;
   logic seq_pend_valid;
@@ -111,35 +117,48 @@ module tb_seq;
       .comb_sat_i       (64'd0),
       .comb_sat_q       (64'd0),
       .seq_ev_late      (seq_ev_late),
-      .seq_ev_busy      (seq_ev_busy),
       .seq_ev_prog_err  (seq_ev_prog_err),
       .seq_ev_underrun  (seq_ev_underrun),
       .seq_ev_commit    (seq_ev_commit),
       .seq_ev_bank0_free(seq_ev_bank0_free),
       .seq_ev_bank1_free(seq_ev_bank1_free),
       .seq_ev_play_end  (seq_ev_play_end),
-      .host_req         (host_req),
-      .host_we          (host_we),
-      .host_addr        (host_addr),
-      .host_wdata       (host_wdata),
+      .host_wr_valid    (host_wr_valid),
+      .host_wr_addr     (host_wr_addr),
+      .host_wr_data     (host_wr_data),
+      .host_rd_valid    (host_rd_valid),
+      .host_rd_addr     (host_rd_addr),
       .host_count       (host_count),
-      .host_ack         (host_ack),
-      .host_rdata       (host_rdata),
-      .host_err         (host_err)
+      .host_wr_err      (host_wr_err),
+      .host_wr_late     (host_wr_late),
+      .host_wr_busy     (host_wr_busy),
+      .host_wr_prog_err (host_wr_prog_err),
+      .host_wr_bank_free(host_wr_bank_free),
+      .host_rd_data     (host_rd_data),
+      .host_rd_err      (host_rd_err),
+      .host_ram_done    (host_ram_done),
+      .host_ram_data    (host_ram_data)
   );
 
   hce_seq u_seq (
       .clk              (clk),
       .rst_n            (rst_n),
       .regs_count       (regs_count),
-      .host_req         (host_req),
-      .host_we          (host_we),
-      .host_addr        (host_addr),
-      .host_wdata       (host_wdata),
+      .host_wr_valid    (host_wr_valid),
+      .host_wr_addr     (host_wr_addr),
+      .host_wr_data     (host_wr_data),
+      .host_rd_valid    (host_rd_valid),
+      .host_rd_addr     (host_rd_addr),
       .host_count       (host_count),
-      .host_ack         (host_ack),
-      .host_rdata       (host_rdata),
-      .host_err         (host_err),
+      .host_wr_err      (host_wr_err),
+      .host_wr_late     (host_wr_late),
+      .host_wr_busy     (host_wr_busy),
+      .host_wr_prog_err (host_wr_prog_err),
+      .host_wr_bank_free(host_wr_bank_free),
+      .host_rd_data     (host_rd_data),
+      .host_rd_err      (host_rd_err),
+      .host_ram_done    (host_ram_done),
+      .host_ram_data    (host_ram_data),
       .regs_trig        (regs_trig),
       .regs_trig_time   (regs_trig_time),
       .seq_pend_fields  (seq_pend_fields),
@@ -148,7 +167,6 @@ module tb_seq;
       .seq_apply        (seq_apply),
       .seq_apply_lane   (seq_apply_lane),
       .seq_ev_late      (seq_ev_late),
-      .seq_ev_busy      (seq_ev_busy),
       .seq_ev_prog_err  (seq_ev_prog_err),
       .seq_ev_underrun  (seq_ev_underrun),
       .seq_ev_commit    (seq_ev_commit),
@@ -175,32 +193,50 @@ module tb_seq;
   // ==========================================================================
   // Monitors
   // ==========================================================================
+  // The host port carries the requests of clock m in clock m, sampled at
+  // E(m + 1). The model takes clock m at E(m + 3), once a trigger start of
+  // output clock m is known, and the answers of clock m arrive in clock
+  // m + 3 for a write and m + 4 for a register read.
   typedef struct {
-    bit        we;
+    bit        wr;
+    bit [14:0] wr_addr;
+    bit [31:0] wr_data;
+    bit        rd;
+    bit [14:0] rd_addr;
+  } slot_t;
+
+  typedef struct {
+    int       resp;
+    bit [4:0] flags;
     bit [14:0] addr;
+  } write_exp_t;
+
+  typedef struct {
+    bit        check;
     bit [31:0] data;
-    longint    k;
-  } host_op_t;
+    bit [14:0] addr;
+  } read_exp_t;
 
   typedef struct {
     int     bit_index;
     longint k;
   } pulse_t;
 
-  bit trig_pending = 1'b0;
-  bit [63:0] trig_pending_time;
+  slot_t slots[longint];
+  write_exp_t write_exp[longint];
+  read_exp_t read_exp[longint];
+  read_exp_t ram_exp[$];
+  longint trig_start_k = -100;
+  bit [63:0] trig_start_time;
   longint trig_edge_k = -100;
-  host_op_t host_op;
   pulse_t seen[$];
-  bit owned_prev1[2];
-  bit owned_prev2[2];
   int expected_bresp[$];
   bit check_state = 1'b0;
-  bit [31:0] last_host_rdata;
 
   int applies_checked;
   int events_checked;
   int host_writes_checked;
+  int host_reads_checked;
   int ram_reads_checked;
   int ram_read_worst;
 
@@ -208,97 +244,111 @@ module tb_seq;
     $fatal(1, "E(%0d): %s", k_now, text);
   endfunction
 
-  // RAM writes judge ownership two or three clocks before their answer, so
-  // a bank returned in between may give either answer.
-  function automatic int ram_write(host_op_t op, bit dut_err, output bit [2:0] flags);
-    int rec = (op.addr - A_SCEN) / 64;
-    int bank = rec / BANK_RECORDS;
-    bit saved = model.owned[bank];
-    int resp;
-    if (owned_prev1[bank] != owned_prev2[bank]) model.owned[bank] = dut_err;
-    else model.owned[bank] = owned_prev1[bank];
-    resp = model.write(op.k, k_now, op.addr, op.data, flags);
-    model.owned[bank] = saved;
-    return resp;
+  function automatic void take_clock(longint m);
+    slot_t sl;
+    write_exp_t we;
+    read_exp_t re;
+    if (trig_start_k == m) model.trigger(m, trig_start_time);
+    model.clock_events(m);
+    if (!slots.exists(m)) return;
+    sl = slots[m];
+    slots.delete(m);
+    if (sl.wr) begin
+      we.addr = sl.wr_addr;
+      we.resp = model.write(m, sl.wr_addr, sl.wr_data, we.flags);
+      write_exp[m] = we;
+      expected_bresp.push_back(we.resp);
+    end
+    if (sl.rd) begin
+      re.addr  = sl.rd_addr;
+      re.check = 1'b0;
+      re.data  = '0;
+      if (sl.rd_addr >= A_SCEN) begin
+        int rec = (sl.rd_addr - A_SCEN) / 64;
+        int word = (sl.rd_addr % 64) / 4;
+        re.check = model.ram_known[rec][word];
+        re.data  = model.ram[rec][word];
+        ram_exp.push_back(re);
+      end else begin
+        if (sl.rd_addr == A_START_LO || sl.rd_addr == A_START_HI) begin
+          re.check = 1'b1;
+          re.data  = (sl.rd_addr == A_START_LO) ? model.start_time[31:0] : model.start_time[63:32];
+        end else if (sl.rd_addr == A_SEQ_STATE) begin
+          re.check = 1'b1;
+          re.data  = model.seq_state(m);
+        end
+        read_exp[m] = re;
+      end
+    end
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n === 1'b1 && model != null && k_now >= 0) begin
-      bit [2:0] flags;
-      int resp;
-      int rec;
-      int word;
-      bit [31:0] expected;
+    if (rst_n === 1'b1 && model != null && k_now >= 1) begin
+      slot_t sl;
+      longint m;
 
-      // Group completion judged two clocks after its apply edge
-      if (model.group.valid && k_now == model.completion_clock() + 5) begin
-        model.complete(model.completion_clock());
-      end
+      // Requests of the clock before this edge
+      m = longint'(host_count >> 2);
+      if (m != k_now - 1) fail($sformatf("host count %0d", host_count));
+      sl.wr = host_wr_valid;
+      sl.wr_addr = host_wr_addr;
+      sl.wr_data = host_wr_data;
+      sl.rd = host_rd_valid;
+      sl.rd_addr = host_rd_addr;
+      if (sl.wr || sl.rd) slots[m] = sl;
 
-      // Trigger pulse, taken in the clock before this edge
-      if (trig_pending) begin
-        model.trigger(k_now - 1, trig_pending_time);
-        trig_pending = 1'b0;
-      end
+      // A trigger seen at E(t) starts armed playback at output clock t + 1
       if (regs_trig === 1'b1) begin
-        trig_pending = 1'b1;
-        trig_pending_time = regs_trig_time;
         if (regs_trig_time !== 64'(4 * trig_edge_k))
           fail($sformatf("trigger time %0d for an edge at E(%0d)", regs_trig_time, trig_edge_k));
+        trig_start_k = k_now - 2;
+        trig_start_time = regs_trig_time;
       end
 
-      // Host port answers
-      if (host_ack === 1'b1) begin
-        if (host_op.we) begin
-          if (host_op.addr >= A_SCEN) resp = ram_write(host_op, host_err, flags);
-          else resp = model.write(host_op.k, k_now, host_op.addr, host_op.data, flags);
-          if (host_err !== (resp == SLVERR))
-            fail($sformatf(
-                 "write %h <- %h answered err %b, expected %0d",
-                 host_op.addr,
-                 host_op.data,
-                 host_err,
-                 resp
-                 ));
-          for (int b = 0; b < 3; b++) if (flags[b]) model.add_event(b, k_now, k_now);
-          expected_bresp.push_back(resp);
-          host_writes_checked++;
-        end else begin
-          last_host_rdata = host_rdata;
-          if (host_op.addr >= A_SCEN) begin
-            rec  = (host_op.addr - A_SCEN) / 64;
-            word = (host_op.addr % 64) / 4;
-            if (host_err !== 1'b0 ||
-                (model.ram_known[rec][word] && host_rdata !== model.ram[rec][word]))
-              fail(
-                  $sformatf(
-                  "RAM read %h gave %h, expected %h", host_op.addr, host_rdata, model.ram[rec][word]
-                  ));
-            ram_reads_checked++;
-          end else if (host_op.addr == A_START_LO || host_op.addr == A_START_HI) begin
-            expected = (host_op.addr == A_START_LO) ? model.start_time[31:0] :
-                model.start_time[63:32];
-            if (host_rdata !== expected)
-              fail($sformatf(
-                   "START read %h gave %h, expected %h", host_op.addr, host_rdata, expected));
-          end else if (host_op.addr == A_SEQ_STATE && check_state) begin
-            if (host_rdata !== model.seq_state(host_op.k))
-              fail($sformatf("SEQ_STATE %h, expected %h", host_rdata, model.seq_state(host_op.k)));
-          end
-        end
+      if (k_now >= 3) take_clock(k_now - 3);
+
+      // Write answers of clock k_now - 4
+      if (write_exp.exists(k_now - 4)) begin
+        write_exp_t we;
+        bit [4:0] flags;
+        we = write_exp[k_now-4];
+        flags = {host_wr_bank_free, host_wr_prog_err, host_wr_busy, host_wr_late};
+        write_exp.delete(k_now - 4);
+        if (host_wr_err !== (we.resp == SLVERR) || flags !== we.flags)
+          fail($sformatf(
+               "write %h answered err %b flags %b, expected %0d %b",
+               we.addr,
+               host_wr_err,
+               flags,
+               we.resp,
+               we.flags
+               ));
+        host_writes_checked++;
       end
-      if (host_req === 1'b1) begin
-        host_op.we = host_we;
-        host_op.addr = host_addr;
-        host_op.data = host_wdata;
-        host_op.k = longint'(host_count >> 2);
+
+      // Register read answers of clock k_now - 5
+      if (read_exp.exists(k_now - 5)) begin
+        read_exp_t re;
+        re = read_exp[k_now-5];
+        read_exp.delete(k_now - 5);
+        if (re.check &&
+            (host_rd_err !== 1'b0 || host_rd_data !== re.data))
+          fail($sformatf("read %h gave %h, expected %h", re.addr, host_rd_data, re.data));
+        host_reads_checked++;
+      end
+
+      if (host_ram_done === 1'b1) begin
+        read_exp_t re;
+        if (ram_exp.size() == 0) fail("RAM read answer with no read");
+        re = ram_exp.pop_front();
+        if (re.check && host_ram_data !== re.data)
+          fail($sformatf("RAM read %h gave %h, expected %h", re.addr, host_ram_data, re.data));
+        ram_reads_checked++;
       end
 
       check_apply();
       collect_pulses();
       match_events();
-      owned_prev2 = owned_prev1;
-      owned_prev1 = model.owned;
     end
   end
 
@@ -340,7 +390,6 @@ module tb_seq;
   function automatic void collect_pulses();
     logic [10:0] ev = '0;
     ev[ST_LATE] = seq_ev_late;
-    ev[ST_BUSY] = seq_ev_busy;
     ev[ST_PROG_ERR] = seq_ev_prog_err;
     ev[ST_UNDERRUN] = seq_ev_underrun;
     ev[ST_COMMIT] = seq_ev_commit;
@@ -590,9 +639,11 @@ module tb_seq;
     model.reset();
     seen.delete();
     expected_bresp.delete();
-    owned_prev1 = '{1'b0, 1'b0};
-    owned_prev2 = '{1'b0, 1'b0};
-    trig_pending = 1'b0;
+    slots.delete();
+    write_exp.delete();
+    read_exp.delete();
+    ram_exp.delete();
+    trig_start_k = -100;
     aw_seen = 1'b0;
     w_seen = 1'b0;
     b_done = 0;
@@ -1002,9 +1053,10 @@ module tb_seq;
     $display("next bank armed at the lead checked");
   endtask
 
-  // A stop that meets the first group still being fetched. The start waits
-  // behind a RAM read and the fetch shares its bank with host reads, which
-  // is the latest a first group can be staged.
+  // Stops in the clocks around the end of the first fetch, with scenario RAM
+  // reads right behind them. The fetch has the RAM port to itself, so it
+  // stages the first group before a stop can find it inside the lead, and a
+  // drain is counted here but not required.
   int drains_seen;
   always @(posedge clk) begin
     if (rst_n === 1'b1 && u_seq.u_play.stop_cmd && u_seq.u_play.stop_drain) drains_seen++;
@@ -1044,22 +1096,15 @@ module tb_seq;
       axi_write(A_COMMIT_LO, 32'(4 * (longint'(regs_count >> 2) + 80)), 0);
       axi_write(A_COMMIT_HI, 32'h0, 0);
       start_k = longint'(regs_count >> 2) + 6;
-      fork
-        begin
-          do @(posedge clk); while (longint'(regs_count >> 2) < start_k - 2);
-          for (int i = 0; i < reads; i++) axi_read(A_SCEN + 15'(i * 64 + 64), 0);
-        end
-      join_none
       write_at(start_k, A_PLAY_CTRL, 32'h1);
       write_at(start_k + 14 + (round % 36) / 4, A_PLAY_CTRL, 32'h4);
+      for (int i = 0; i < reads; i++) axi_read(A_SCEN + 15'(i * 64 + 64), 0);
 
-      // A host commit right after the stop meets a kept group as pending
+      // A host commit in the clocks after the stop is held off as busy
       wait_clocks(commit_gap);
       axi_write(A_COMMIT_CTRL, 32'h1, 0);
-      wait fork;
       wait_quiet();
     end
-    if (drains_seen == 0) fail("no stop met a group in its fetch");
     $display("stop during the first fetch checked, %0d drains", drains_seen);
   endtask
 

@@ -45,7 +45,6 @@ package tb_seq_pkg;
   localparam bit [14:0] A_SCEN = 15'h4000;
 
   // Completion events reach STATUS between E(m) and E(m + 6)
-  localparam int GROUP_WINDOW = 6;
 
   typedef bit [31:0] record_t[WORDS];
 
@@ -118,10 +117,22 @@ package tb_seq_pkg;
   // --------------------------------------------------------------------------
   // Sequencer model
   // --------------------------------------------------------------------------
-  // Writes enter at the clock the sequencer performs them, with the
-  // acceptance clock k for every time rule. Group completions enter at the
-  // clock the sequencer judges them, which precedes any write performed in
-  // the same clock.
+  // Requests are taken in the order of the interface specification: at each
+  // clock m the events of output clock m, then the write and the read
+  // accepted at m. Every time rule uses the acceptance clock. An event of
+  // output clock m pulses at the sequencer port in clock m + 2, which the
+  // monitor samples at E(m + 3).
+  localparam int EVENT_LAG = 3;
+  localparam int STOP_HOLD = LEAD / 4 - 1;
+  localparam int FIRST_OVERFLOW = LEAD / 4;
+
+  // Flags answered with a write
+  localparam int WF_LATE = 0;
+  localparam int WF_BUSY = 1;
+  localparam int WF_PROG_ERR = 2;
+  localparam int WF_BANK0_FREE = 3;
+  localparam int WF_BANK1_FREE = 4;
+
   class seq_model;
 
     record_t        ram            [2*BANK_RECORDS];
@@ -145,6 +156,8 @@ package tb_seq_pkg;
     int             record;
     bit             scenario_done;
     group_t         group;
+    longint         hold_until;
+    longint         overflow_k;
 
     apply_t         applies        [             $];
     event_t         events         [             $];
@@ -156,6 +169,7 @@ package tb_seq_pkg;
     int             play_ends;
     int             overflows;
     int             swaps;
+    int             holds;
 
     function new();
       reset();
@@ -180,17 +194,18 @@ package tb_seq_pkg;
       record = 0;
       scenario_done = 1'b0;
       group.valid = 1'b0;
+      hold_until = -1;
+      overflow_k = -1;
       applies.delete();
       events.delete();
       next_tag = 0;
     endfunction
 
-    function void add_event(int bit_index, longint lo, longint hi, bit optional = 1'b0,
-                            int tag = -1);
+    function void add_event(int bit_index, longint m, bit optional = 1'b0, int tag = -1);
       event_t e;
       e.bit_index = bit_index;
-      e.lo = lo;
-      e.hi = hi;
+      e.lo = m + EVENT_LAG;
+      e.hi = m + EVENT_LAG;
       e.optional = optional;
       e.tag = tag;
       events.push_back(e);
@@ -206,27 +221,35 @@ package tb_seq_pkg;
     endfunction
 
     // ------------------------------------------------------------------------
-    // Banks and playback end
+    // Banks and playback end, by an event of clock m
     // ------------------------------------------------------------------------
     function void bank_return(int b, longint m);
       if (!owned[b]) return;
       owned[b] = 1'b0;
-      add_event(b ? ST_BANK1_FREE : ST_BANK0_FREE, m, m + GROUP_WINDOW);
+      add_event(b ? ST_BANK1_FREE : ST_BANK0_FREE, m);
     endfunction
 
     function void play_end(longint m);
       bank_return(0, m);
       bank_return(1, m);
       state = PLAY_IDLE;
+      overflow_k = -1;
+    endfunction
+
+    function void overflow_end(longint m);
+      overflows++;
+      group.valid = 1'b0;
+      add_event(ST_PROG_ERR, m);
+      play_end(m);
     endfunction
 
     // ------------------------------------------------------------------------
     // Next group, decided from sample times only
     // ------------------------------------------------------------------------
-    function void load_group(longint m);
+    function void load_group(longint m, bit first);
       int base = bank * BANK_RECORDS;
-      int first = record;
-      int last = first;
+      int first_record = record;
+      int last = first_record;
       bit [63:0] offset;
       apply_t ap;
 
@@ -235,11 +258,10 @@ package tb_seq_pkg;
         return;
       end
       while (last < count[bank] - 1 && !last_shadow[base+last]) last++;
-      if (last - first + 1 > GROUP_MAX) begin
-        overflows++;
+      if (last - first_record + 1 > GROUP_MAX) begin
         group.valid = 1'b0;
-        add_event(ST_PROG_ERR, m, m + GROUP_WINDOW);
-        play_end(m);
+        if (first) overflow_k = longint'(start_time >> 2) + FIRST_OVERFLOW;
+        else overflow_end(m);
         return;
       end
 
@@ -249,7 +271,7 @@ package tb_seq_pkg;
       group.tag = next_tag++;
       ap.mask = '0;
       foreach (ap.fields[t]) ap.fields[t] = '0;
-      for (int r = first; r <= last; r++) begin
+      for (int r = first_record; r <= last; r++) begin
         int tap = ram[base+r][0][19:16];
         if (tap < TAPS) begin
           ap.mask[tap]   = 1'b1;
@@ -272,13 +294,13 @@ package tb_seq_pkg;
       record = last + 1;
 
       if (!group.late) begin
-        ap.edge_k = longint'(group.done >> 2) + 3;
+        ap.edge_k = longint'(group.done >> 2) + EVENT_LAG;
         ap.lane = group.done[1:0];
         ap.tag = group.tag;
         applies.push_back(ap);
-        add_event(ST_COMMIT, group.done >> 2, (group.done >> 2) + GROUP_WINDOW, 1'b0, group.tag);
+        add_event(ST_COMMIT, group.done >> 2, 1'b0, group.tag);
       end else begin
-        add_event(ST_LATE, group.done >> 2, (group.done >> 2) + GROUP_WINDOW, 1'b0, group.tag);
+        add_event(ST_LATE, group.done >> 2, 1'b0, group.tag);
       end
       if (group.end_of_bank && !group.last_scenario) begin
         bank   = 1 - bank;
@@ -293,10 +315,11 @@ package tb_seq_pkg;
       bank = 0;
       record = 0;
       scenario_done = 1'b0;
-      load_group(m);
+      overflow_k = -1;
+      load_group(m, 1'b1);
     endfunction
 
-    // Completion of the current group, judged at clock floor(done / 4)
+    // Completion of the current group at clock floor(done / 4)
     function void complete(longint m);
       int b;
       if (!group.valid) return;
@@ -309,7 +332,7 @@ package tb_seq_pkg;
       if (group.end_of_bank || group.last_scenario) bank_return(b, m);
       if (group.last_scenario) begin
         play_ends++;
-        add_event(ST_PLAY_END, m, m + GROUP_WINDOW);
+        add_event(ST_PLAY_END, m);
         play_end(m);
         return;
       end
@@ -318,32 +341,46 @@ package tb_seq_pkg;
           swaps++;
         end else begin
           underruns++;
-          add_event(ST_UNDERRUN, m, m + GROUP_WINDOW);
+          add_event(ST_UNDERRUN, m);
           play_end(m);
           return;
         end
       end
-      load_group(m);
+      load_group(m, 1'b0);
     endfunction
 
-    function longint completion_clock();
-      return group.valid ? longint'(group.done >> 2) : -1;
+    // Events of output clock m, before the requests of that clock
+    function void clock_events(longint m);
+      if (group.valid && longint'(group.done >> 2) == m) complete(m);
+      if (state == PLAY_RUNNING && overflow_k == m) overflow_end(m);
     endfunction
 
     // ------------------------------------------------------------------------
-    // Writes, with k the acceptance clock and x the clock performed
+    // Writes accepted at clock k
     // ------------------------------------------------------------------------
-    function int write(longint k, longint x, bit [14:0] address, bit [31:0] data,
-                       output bit [2:0] flags);
+    function bit held(longint k, bit [14:0] a, bit [31:0] data);
+      bit command = (a >= A_SCEN) || (a >= A_STAGE && a < A_STAGE + 15'h0300) ||
+          (a == A_COMMIT_CTRL && !data[31]) || a == A_BANK0_ARM || a == A_BANK1_ARM ||
+          (a == A_PLAY_CTRL && !data[2] && (data[0] || data[1]));
+      return command && k <= hold_until;
+    endfunction
+
+    function int write(longint k, bit [14:0] address, bit [31:0] data, output bit [4:0] flags);
       bit [14:0] a = {address[14:2], 2'b00};
       bit [63:0] count4 = 64'(4 * k);
       flags = '0;
+
+      if (held(k, a, data)) begin
+        holds++;
+        flags[WF_BUSY] = 1'b1;
+        return SLVERR;
+      end
 
       if (a >= A_SCEN) begin
         int rec = (a - A_SCEN) / 64;
         int word = ((a - A_SCEN) % 64) / 4;
         if (owned[rec/BANK_RECORDS]) begin
-          flags[ST_PROG_ERR] = 1'b1;
+          flags[WF_PROG_ERR] = 1'b1;
           return SLVERR;
         end
         ram[rec][word] = data & word_mask(word);
@@ -356,7 +393,7 @@ package tb_seq_pkg;
         int tap = (a - A_STAGE) / 64;
         int word = ((a - A_STAGE) % 64) / 4;
         if (state != PLAY_IDLE) begin
-          flags[ST_PROG_ERR] = 1'b1;
+          flags[WF_PROG_ERR] = 1'b1;
           return SLVERR;
         end
         stage[tap][word] = data & word_mask(word);
@@ -372,24 +409,24 @@ package tb_seq_pkg;
           commit_hi = data;
           return OKAY;
         end
-        A_COMMIT_CTRL: return commit_ctrl(k, x, data, flags);
+        A_COMMIT_CTRL: return commit_ctrl(k, data, flags);
         A_SEQ_STATE, A_START_LO, A_START_HI: return SLVERR;
         A_PLAY_CTRL: begin
           if (data[2]) begin
-            stop(k, x);
+            stop(k, flags);
             return OKAY;
           end
           if (!data[0] && !data[1]) return OKAY;
           if (state != PLAY_IDLE || !owned[0]) begin
-            flags[ST_PROG_ERR] = 1'b1;
+            flags[WF_PROG_ERR] = 1'b1;
             return SLVERR;
           end
           if (pending_ahead(k)) begin
-            flags[ST_BUSY] = 1'b1;
+            flags[WF_BUSY] = 1'b1;
             return SLVERR;
           end
           foreach (stage[t, w]) stage[t][w] = '0;
-          if (data[0]) start(x, count4);
+          if (data[0]) start(k, count4);
           else state = PLAY_ARMED;
           return OKAY;
         end
@@ -397,7 +434,7 @@ package tb_seq_pkg;
           int b = (a == A_BANK1_ARM);
           int c = data[7:0];
           if (owned[b] || c == 0 || c > BANK_RECORDS || !last_shadow[b*BANK_RECORDS+c-1]) begin
-            flags[ST_PROG_ERR] = 1'b1;
+            flags[WF_PROG_ERR] = 1'b1;
             return SLVERR;
           end
           owned[b] = 1'b1;
@@ -413,9 +450,8 @@ package tb_seq_pkg;
       return pend_live && pend_time >= 64'(4 * k + 4);
     endfunction
 
-    function int commit_ctrl(longint k, longint x, bit [31:0] data, output bit [2:0] flags);
+    function int commit_ctrl(longint k, bit [31:0] data, inout bit [4:0] flags);
       bit [63:0] t = {commit_hi, commit_lo};
-      flags = '0;
       if (data[31]) begin
         if (pend_live && pend_time >= 64'(4 * k + LEAD)) begin
           pend_live = 1'b0;
@@ -424,26 +460,26 @@ package tb_seq_pkg;
         return OKAY;
       end
       if (state != PLAY_IDLE) begin
-        flags[ST_PROG_ERR] = 1'b1;
+        flags[WF_PROG_ERR] = 1'b1;
         return SLVERR;
       end
       if (pending_ahead(k)) begin
-        flags[ST_BUSY] = 1'b1;
+        flags[WF_BUSY] = 1'b1;
         return SLVERR;
       end
       if (t < 64'(4 * k + LEAD)) begin
-        flags[ST_LATE] = 1'b1;
+        flags[WF_LATE] = 1'b1;
         return SLVERR;
       end
       begin
         apply_t ap;
-        ap.edge_k = longint'(t >> 2) + 3;
+        ap.edge_k = longint'(t >> 2) + EVENT_LAG;
         ap.lane   = t[1:0];
         ap.mask   = data[TAPS-1:0];
         for (int tap = 0; tap < TAPS; tap++) ap.fields[tap] = pack(stage[tap]);
         ap.tag = next_tag++;
         applies.push_back(ap);
-        add_event(ST_COMMIT, t >> 2, (t >> 2) + GROUP_WINDOW, 1'b0, ap.tag);
+        add_event(ST_COMMIT, t >> 2, 1'b0, ap.tag);
         pend_live = 1'b1;
         pend_time = t;
         pend_tag  = ap.tag;
@@ -451,25 +487,30 @@ package tb_seq_pkg;
       return OKAY;
     endfunction
 
-    // A kept group after a stop is pending like a host commit
-    function void stop(longint k, longint x);
+    // A group inside the lead is kept and still completes, and the host
+    // commands of the next clocks are held off while it may be pending
+    function void stop(longint k, inout bit [4:0] flags);
       bit [63:0] lead = 64'(4 * k + LEAD);
-      if (state == PLAY_RUNNING && group.valid && !group.draining) begin
-        if (group.done >= lead) begin
-          group.valid = 1'b0;
-          drop_tag(group.tag);
-        end else begin
-          group.draining = 1'b1;
-          pend_live = 1'b1;
-          pend_time = group.done;
-          pend_tag = group.tag;
+      if (state == PLAY_RUNNING) begin
+        hold_until = k + STOP_HOLD;
+        if (group.valid && !group.draining) begin
+          if (group.done >= lead) begin
+            group.valid = 1'b0;
+            drop_tag(group.tag);
+          end else begin
+            group.draining = 1'b1;
+          end
         end
       end
-      play_end(x);
+      flags[WF_BANK0_FREE] = owned[0];
+      flags[WF_BANK1_FREE] = owned[1];
+      owned = '{1'b0, 1'b0};
+      state = PLAY_IDLE;
+      overflow_k = -1;
     endfunction
 
-    function void trigger(longint x, bit [63:0] t);
-      if (state == PLAY_ARMED) start(x, t);
+    function void trigger(longint m, bit [63:0] t);
+      if (state == PLAY_ARMED) start(m, t);
     endfunction
 
     function bit [31:0] seq_state(longint k);
