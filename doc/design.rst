@@ -32,10 +32,10 @@ The units are listed in the following table.
 ===============  ===============================================================
 Unit             Contents
 ===============  ===============================================================
-hce_regs         AXI4-Lite slave, register file, sample count, trigger capture,
-                 sticky status, interrupt
-hce_seq          staging and pending tap sets, commit timing, scenario RAM and
-                 playback
+hce_regs         AXI4-Lite front end, register file, sample count, trigger
+                 capture, sticky status, interrupt
+hce_seq          host port decision, staging and pending tap sets, commit
+                 timing, scenario RAM and playback
 hce_tap_ctrl     delay accumulators, NCOs, gain ramps, sine and cosine,
                  coefficients, block row and window selection per lane
 hce_delay_mem    input register, head buffer, 12 replicas of 8 row banks, block
@@ -100,42 +100,78 @@ element.
 hce_regs
 --------
 
-hce_regs owns the AXI4-Lite slave and the registers that are not the
-sequencer's. It refuses partial strobes, serves the global, timebase and
-per-output registers itself, and forwards the commit, playback, staging and
-scenario RAM addresses to hce_seq over the host port. It accepts one
-transfer at a time, a write before a read when both are waiting.
+hce_regs contains the AXI4-Lite front end (``hce_regs_axi``), the register
+file (``hce_regs_file``) and the timebase (``hce_regs_timebase``). The front
+end drives AWREADY, WREADY and ARREADY from credit registers, so a write
+enters the pipeline in the clock of its later handshake, and it keeps the B
+and R queues of 8 entries each. A scenario RAM read holds all three ready
+outputs low until its data is in the R queue, so it issues after every
+earlier write without a bypass.
 
-The host port is listed in the following table.
+A request accepted at E(k) moves through a fixed pipeline, one slot a clock,
+as listed in the following table.
 
-====================  =====  ==================================================
-Signal                Width  Meaning
-====================  =====  ==================================================
-host_req              1      One-clock request pulse, regs to seq
-host_we               1      Write when high
-host_addr             15     Byte address
-host_wdata            32     Write data
-host_count            64     Sample count 4k of the acceptance clock k
-host_ack              1      One-clock answer pulse, seq to regs
-host_rdata            32     Read data, valid with host_ack
-host_err              1      SLVERR, valid with host_ack
-====================  =====  ==================================================
+=======  ==================================================================
+Clock    Step
+=======  ==================================================================
+k        Decode. Settings, IRQ_EN, COMMIT_LO and COMMIT_HI are written at
+         E(k + 1), and the low halves of the time compares are formed.
+k + 1    High halves of the time compares. Settings and timebase reads are
+         taken.
+k + 2    Sequencer decision against its state as of E(k + 2). SEQ_STATE
+         and START reads are taken with the decision of the same slot.
+k + 3    Sequencer state, pending set and LAST_GROUP flags changed at
+         E(k + 3). Write response and flags enter the register file, STATUS
+         and CLAMP reads are taken with the same slot's clear applied.
+k + 4    STATUS and CLAMP updated and the B response queued at E(k + 4).
+         Register read data leaves the unit and is queued at E(k + 5).
+=======  ==================================================================
 
-The next host_req waits for host_ack. The sequencer answers a register access
-within 4 clocks and a scenario RAM read within 28.
+Data path events (``tc_clamp_ev``, ``comb_sat_ev``, ``regs_trig``) are
+delayed by two registers before STATUS, so a read or clear of clock k, which
+acts at E(k + 4), meets the events up to clock k. The sequencer events of
+output clock m arrive in clock m + 2 and need no delay. The setting outputs
+(``regs_att``, ``regs_format``, ``regs_noise_*``, ``regs_sat_clear``) carry
+a write of clock k from E(k + 2).
 
-``regs_count`` (64 bits) is the sample count: it is 4k when sampled at E(k).
-A register write accepted at clock k is visible on the unit's setting outputs
-(``regs_att``, ``regs_format``, ``regs_noise_*``) from E(k + 2). Event inputs
-from the other units (``*_ev`` pulses) set the sticky flags. The trigger goes
-through ``hce_sync``, and ``regs_trig`` pulses for one clock with
-``regs_trig_time`` when a rising edge has been taken.
+The host port is listed in the following table. The slot signals are
+registered at the acceptance edge E(k), and ``host_count`` is 4k in clock k.
+
+=================  =====  =================================================
+Signal             Width  Meaning
+=================  =====  =================================================
+host_wr_valid      1      Write of clock k to the sequencer, full strobe
+host_wr_addr       15     Word address
+host_wr_data       32     Write data
+host_rd_valid      1      Read of clock k from the sequencer or its RAM
+host_rd_addr       15     Word address
+host_count         64     Sample count 4k of the slot
+host_wr_err        1      SLVERR of the write of clock k, in clock k + 3
+host_wr_late       1      LATE of that write
+host_wr_busy       1      BUSY of that write
+host_wr_prog_err   1      PROG_ERR of that write
+host_wr_bank_free  2      BANKb_FREE set by that write (a stop)
+host_rd_data       32     Register read data of clock k, in clock k + 4
+host_rd_err        1      SLVERR of that read
+host_ram_done      1      Scenario RAM read data valid, one clock
+host_ram_data      32     Scenario RAM read data
+=================  =====  =================================================
 
 hce_seq
 -------
 
-hce_seq holds the staging set, the pending set and the scenario RAM. It
-delivers a commit to the tap controller as below.
+hce_seq holds the host port decision (``hce_seq_host``), the staging set,
+the pending set and the scenario RAM. A write of clock k is decided in clock
+k + 2 and performed at E(k + 3), HCE_HOST_DEPTH. A cancel or a host commit
+from the two slots ahead of a decision is not yet in the compare registers,
+so the decision uses the margins the commit found at its own acceptance (T -
+4j at least COMMIT_LEAD + 4 or + 8). A stop of running playback holds off
+command writes for HCE_STOP_HOLD clocks, in which a kept group completes and
+a group still being fetched drains.
+
+Elaboration fails when HCE_HOST_DEPTH + HCE_LAT_APPLY exceeds COMMIT_LEAD /
+4, because a winning cancel or stop must reach the pending set before the
+tap controller takes it.
 
 The commit port is listed in the following table.
 
@@ -152,17 +188,25 @@ seq_apply_lane        2            Commit lane j = T mod 4
 For a commit at T, ``seq_apply`` is registered high at E(floor(T / 4) +
 HCE_LAT_APPLY). ``seq_pend_fields``, ``seq_pend_mask`` and ``seq_pend_valid``
 are stable from at least 8 clocks before that edge until the edge after it, so
-the tap controller can precompute from them. Pending commits never come closer
-together than COMMIT_LEAD samples.
+the tap controller can precompute from them. A group completes with the
+apply compare at E(m + 1), so its playback state changes and its events are
+registered at E(m + 2), together with the apply pulse.
 
 The scenario RAM is two hce_ram_1r1w instances of 128 records of 512 bits,
-one per bank. A host write of one word is a read-modify-write of its record,
-which is safe because the host writes only banks it owns and the fetch reads
-only banks the sequencer owns. The fetch reads the last record of a group
-first, so the group time is known after one read, and a group of n records is
-staged max(n + 2, 9) clocks after its fetch starts. A LAST_GROUP shadow bit per
-record lets arming check the last record without a RAM read. A host access to
-the RAM is answered in 3 clocks, or 4 when a fetch holds the port.
+one per bank. A host write of one word reads its record in the decision
+clock, merges the word in the next clock and stores the record at E(k + 4).
+Two writes to one record in consecutive clocks meet at an edge where the
+read result is undefined, so the second merges onto the record kept from the
+first. The host writes only banks it owns and the fetch reads only banks the
+sequencer owns, so the two never share a read port. A host read waits for a
+clock in which the fetch leaves its bank alone. The fetch reads at most 12
+records in a row, so the read keeps the 32-clock bound, which the register
+checker asserts.
+The fetch reads the last record of a group first, so the group time is known
+after one read, and a group of n records is staged max(n + 2, 9) clocks
+after its fetch starts. The LAST_GROUP flags of all 256 records are flops,
+updated by every accepted CONTROL word write at its decision, so arming
+checks the last record without a RAM read.
 
 hce_tap_ctrl
 ------------

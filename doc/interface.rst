@@ -356,7 +356,7 @@ The STATUS bits are listed in the following table.
 Bit   Name        Set when
 ====  ==========  ==========================================================
 0     LATE        A host commit or a scenario group is late (sections 7 and 8)
-1     BUSY        A host commit or playback start is refused as busy
+1     BUSY        A write is refused as busy (sections 7 and 8)
 2     PROG_ERR    A write is refused as a programming error
 3     UNDERRUN    Playback underran (section 8)
 4     CLAMP       Any tap's CLAMP bit is set
@@ -524,10 +524,11 @@ The data of a register read accepted at clock k is ready at E(k + 5). The
 data of a scenario RAM read is ready within 32 clocks of its AR handshake.
 Responses leave in acceptance order on each channel, so a response is given
 once its data is ready and every earlier response of its channel has been
-taken. While a scenario RAM read is outstanding, AWREADY and WREADY are low.
+taken. While a scenario RAM read is outstanding, that is from its AR
+handshake until its data is ready, AWREADY, WREADY and ARREADY are low.
 
 Up to 8 writes are outstanding between acceptance and their B handshake, and
-up to 40 reads between acceptance and their R handshake. A master that holds
+up to 8 reads between acceptance and their R handshake. A master that holds
 BREADY or RREADY low stops the acceptance on that channel once these are
 reached, and no response is lost. With BREADY and RREADY held high, writes
 and register reads are accepted on every clock.
@@ -587,9 +588,10 @@ of section 5.7 gives at clock k.
 =========================================  ======================================
 Condition at clock k                       Outcome
 =========================================  ======================================
+A stop ended playback at k - 15 to k - 1    SLVERR, BUSY, nothing else
+(section 8.5)
 Playback armed or running                  SLVERR, PROG_ERR, nothing else
-A commit is pending, or a stop was          SLVERR, BUSY, pending commit kept
-accepted at k - 15 to k - 1 (section 8.5)
+A commit is pending                        SLVERR, BUSY, pending commit kept
 T < 4k + COMMIT_LEAD                       SLVERR, LATE, not applied
 Otherwise                                  OKAY, the masked staging records
                                            are copied into the pending set
@@ -603,7 +605,9 @@ staging set keeps its contents after a commit.
 
 A staging write accepted after the commit write is not part of that commit.
 A staging write while playback is armed or running is refused with SLVERR and
-PROG_ERR.
+PROG_ERR. While playback is armed or running, and in the 15 clocks after a
+stop that ended it, a read of the staging set returns an undefined value.
+When playback ends the staging set is cleared.
 
 Cancel
 ------
@@ -644,9 +648,8 @@ START_LO and START_HI hold S0. Where one write sets several PLAY_CTRL bits,
 stop is performed and the others are ignored, and start is performed ahead of
 arm. A start or arm is refused with SLVERR and
 PROG_ERR when playback is already armed or running or bank 0 is not armed,
-and with SLVERR and BUSY when a host commit is pending or a stop was accepted
-in the 15 clocks before it (section 8.5). Starting or arming clears the
-staging set.
+and with SLVERR and BUSY when a host commit is pending. Starting or arming
+clears the staging set.
 
 Records are played in order. Consecutive records form a group, which ends at a
 record with LAST_GROUP set. The group time is S0 plus the time offset of its
@@ -695,10 +698,13 @@ with an earlier time still takes effect. Both banks return to the host, and
 BANKb_FREE is set for each bank that belonged to the sequencer. Stop always
 returns OKAY.
 
-A group kept by a stop is applied within COMMIT_LEAD / 4 clocks. When the
-stop ends running playback, a host commit, start or arm accepted at clocks
-k + 1 to k + 15 is therefore refused with SLVERR and BUSY, whether a group
-was kept or not. A stop that only disarms playback armed for the trigger, or
+A group kept by a stop takes effect within COMMIT_LEAD / 4 clocks. When the
+stop ends running playback, every command write accepted at clocks k + 1 to
+k + 15 is therefore refused with SLVERR and BUSY, ahead of any other refusal
+and whether a group was kept or not. The command writes are a host commit
+(COMMIT_CTRL with bit 31 clear), a start or arm (PLAY_CTRL with bit 0 or 1
+set and bit 2 clear), BANKb_ARM, and writes to the staging set and the
+scenario RAM. A stop that only disarms playback armed for the trigger, or
 meets no playback, has no such effect.
 
 Sustained rate
@@ -735,8 +741,8 @@ W1C clear at clock k and a status event        Events of output clocks up to
                                                k are cleared, later ones set
                                                the flag again
 Host commit while a commit is pending          Refused, BUSY
-Host commit, start or arm within 15 clocks     Refused, BUSY
-after a stop of running playback
+Command write in the 15 clocks after a stop    Refused, BUSY
+of running playback (section 8.5)
 Cancel or stop and a commit inside the lead    The commit takes effect
 Commit and accumulator step in one clock       Section 4 defines the result
 Arming write and a CONTROL word write to the   The write accepted first decides
