@@ -48,25 +48,8 @@ module tb_regs;
   always #1.111 clk = ~clk;
   initial #0.2 rst_n = 1'b0;
 
-  logic [14:0] s_axi_awaddr = '0;
-  logic [2:0] s_axi_awprot = '0;
-  logic s_axi_awvalid = 1'b0;
-  logic s_axi_awready;
-  logic [31:0] s_axi_wdata = '0;
-  logic [3:0] s_axi_wstrb = '0;
-  logic s_axi_wvalid = 1'b0;
-  logic s_axi_wready;
-  logic [1:0] s_axi_bresp;
-  logic s_axi_bvalid;
-  logic s_axi_bready = 1'b1;
-  logic [14:0] s_axi_araddr = '0;
-  logic [2:0] s_axi_arprot = '0;
-  logic s_axi_arvalid = 1'b0;
-  logic s_axi_arready;
-  logic [31:0] s_axi_rdata;
-  logic [1:0] s_axi_rresp;
-  logic s_axi_rvalid;
-  logic s_axi_rready = 1'b1;
+  tb_axi_if axi (.clk(clk));
+  tb_axi_master master;
 
   logic trigger = 1'b0;
   logic irq;
@@ -119,25 +102,25 @@ module tb_regs;
   ) u_regs (
       .clk              (clk),
       .rst_n            (rst_n),
-      .s_axi_awaddr     (s_axi_awaddr),
-      .s_axi_awprot     (s_axi_awprot),
-      .s_axi_awvalid    (s_axi_awvalid),
-      .s_axi_awready    (s_axi_awready),
-      .s_axi_wdata      (s_axi_wdata),
-      .s_axi_wstrb      (s_axi_wstrb),
-      .s_axi_wvalid     (s_axi_wvalid),
-      .s_axi_wready     (s_axi_wready),
-      .s_axi_bresp      (s_axi_bresp),
-      .s_axi_bvalid     (s_axi_bvalid),
-      .s_axi_bready     (s_axi_bready),
-      .s_axi_araddr     (s_axi_araddr),
-      .s_axi_arprot     (s_axi_arprot),
-      .s_axi_arvalid    (s_axi_arvalid),
-      .s_axi_arready    (s_axi_arready),
-      .s_axi_rdata      (s_axi_rdata),
-      .s_axi_rresp      (s_axi_rresp),
-      .s_axi_rvalid     (s_axi_rvalid),
-      .s_axi_rready     (s_axi_rready),
+      .s_axi_awaddr     (axi.awaddr),
+      .s_axi_awprot     (3'b000),
+      .s_axi_awvalid    (axi.awvalid),
+      .s_axi_awready    (axi.awready),
+      .s_axi_wdata      (axi.wdata),
+      .s_axi_wstrb      (axi.wstrb),
+      .s_axi_wvalid     (axi.wvalid),
+      .s_axi_wready     (axi.wready),
+      .s_axi_bresp      (axi.bresp),
+      .s_axi_bvalid     (axi.bvalid),
+      .s_axi_bready     (axi.bready),
+      .s_axi_araddr     (axi.araddr),
+      .s_axi_arprot     (3'b000),
+      .s_axi_arvalid    (axi.arvalid),
+      .s_axi_arready    (axi.arready),
+      .s_axi_rdata      (axi.rdata),
+      .s_axi_rresp      (axi.rresp),
+      .s_axi_rvalid     (axi.rvalid),
+      .s_axi_rready     (axi.rready),
       .trigger          (trigger),
       .irq              (irq),
       .regs_count       (regs_count),
@@ -276,14 +259,8 @@ module tb_regs;
   bit trig_level_seen = 1'b1;
   longint trig_edge_k = -100;
 
-  int epoch = 0;
-  int b_done = 0;
-  int r_done = 0;
   longint last_write_k;
   longint last_read_k;
-  int last_bresp;
-  int last_rresp;
-  bit [31:0] last_rdata;
 
   longint writes_checked = 0;
   longint reads_checked = 0;
@@ -431,14 +408,14 @@ module tb_regs;
       prev_read  = 1'b0;
 
       // Handshakes at this edge
-      if (s_axi_awvalid && s_axi_awready) begin
+      if (axi.awvalid && axi.awready) begin
         aw_seen = 1'b1;
-        aw_addr_seen = s_axi_awaddr;
+        aw_addr_seen = axi.awaddr;
       end
-      if (s_axi_wvalid && s_axi_wready) begin
+      if (axi.wvalid && axi.wready) begin
         w_seen = 1'b1;
-        w_data_seen = s_axi_wdata;
-        w_strb_seen = s_axi_wstrb;
+        w_data_seen = axi.wdata;
+        w_strb_seen = axi.wstrb;
       end
       if (aw_seen && w_seen) begin
         prev_write = 1'b1;
@@ -449,25 +426,23 @@ module tb_regs;
         w_seen = 1'b0;
         last_write_k = k;
       end
-      if (s_axi_arvalid && s_axi_arready) begin
+      if (axi.arvalid && axi.arready) begin
         prev_read = 1'b1;
-        prev_read_addr = s_axi_araddr;
+        prev_read_addr = axi.araddr;
         last_read_k = k;
       end
 
       // Responses
-      if (s_axi_bvalid && s_axi_bready) begin
+      if (axi.bvalid && axi.bready) begin
         exp_write_t ew;
         if (exp_writes.size() == 0) $fatal(1, "E(%0d): write response with no write", k);
         ew = exp_writes.pop_front();
-        if (s_axi_bresp !== 2'(ew.resp))
+        if (axi.bresp !== 2'(ew.resp))
           $fatal(1, "E(%0d): write %h at E(%0d) answered %0d, expected %0d", k, ew.addr, ew.k,
-                 s_axi_bresp, ew.resp);
-        last_bresp = s_axi_bresp;
+                 axi.bresp, ew.resp);
         writes_checked++;
-        b_done++;
       end
-      if (s_axi_rvalid && s_axi_rready) begin
+      if (axi.rvalid && axi.rready) begin
         exp_read_t er;
         bit [31:0] expected;
         if (exp_reads.size() == 0) $fatal(1, "E(%0d): read response with no read", k);
@@ -475,13 +450,10 @@ module tb_regs;
         expected = er.data;
         if (er.kind == READ_SAT_I) expected = sat_i_hist[er.k+2];
         if (er.kind == READ_SAT_Q) expected = sat_q_hist[er.k+2];
-        if (s_axi_rresp !== 2'(er.resp) || ((s_axi_rdata ^ expected) & er.mask) !== 0)
+        if (axi.rresp !== 2'(er.resp) || ((axi.rdata ^ expected) & er.mask) !== 0)
           $fatal(1, "E(%0d): read %h at E(%0d) gave %0d %h, expected %0d %h mask %h", k, er.addr,
-                 er.k, s_axi_rresp, s_axi_rdata, er.resp, expected, er.mask);
-        last_rresp = s_axi_rresp;
-        last_rdata = s_axi_rdata;
+                 er.k, axi.rresp, axi.rdata, er.resp, expected, er.mask);
         reads_checked++;
-        r_done++;
       end
 
       // Outputs of the units
@@ -519,107 +491,46 @@ module tb_regs;
   // ==========================================================================
   // AXI4-Lite master
   // ==========================================================================
-  int bready_percent = 100;
-  int rready_percent = 100;
-
-  always @(posedge clk) begin
-    s_axi_bready <= ($urandom_range(0, 99) < bready_percent);
-    s_axi_rready <= ($urandom_range(0, 99) < rready_percent);
-  end
-
-  task automatic drive_aw(int my_epoch, bit [14:0] addr, int delay);
-    repeat (delay) @(posedge clk);
-    if (my_epoch != epoch) return;
-    s_axi_awaddr  <= addr;
-    s_axi_awvalid <= 1'b1;
-    @(posedge clk);
-    while (!s_axi_awready && my_epoch == epoch) @(posedge clk);
-    if (my_epoch != epoch) return;
-    s_axi_awvalid <= 1'b0;
-    s_axi_awaddr  <= 15'($urandom);
-  endtask
-
-  task automatic drive_w(int my_epoch, bit [31:0] data, bit [3:0] strb, int delay);
-    repeat (delay) @(posedge clk);
-    if (my_epoch != epoch) return;
-    s_axi_wdata  <= data;
-    s_axi_wstrb  <= strb;
-    s_axi_wvalid <= 1'b1;
-    @(posedge clk);
-    while (!s_axi_wready && my_epoch == epoch) @(posedge clk);
-    if (my_epoch != epoch) return;
-    s_axi_wvalid <= 1'b0;
-    s_axi_wdata  <= $urandom;
-    s_axi_wstrb  <= 4'($urandom);
-  endtask
-
   task automatic axi_write(bit [14:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF,
                            int aw_delay = 0, int w_delay = 0);
-    int my_epoch = epoch;
-    int target = b_done + 1;
-    fork
-      drive_aw(my_epoch, addr, aw_delay);
-      drive_w(my_epoch, data, strb, w_delay);
-    join
-    while (b_done < target && my_epoch == epoch) @(posedge clk);
+    bit done;
+    master.write(addr, data, strb, aw_delay, w_delay, done);
   endtask
 
   task automatic axi_read(bit [14:0] addr, int delay = 0);
-    int my_epoch = epoch;
-    int target = r_done + 1;
-    repeat (delay) @(posedge clk);
-    if (my_epoch != epoch) return;
-    s_axi_araddr  <= addr;
-    s_axi_arvalid <= 1'b1;
-    @(posedge clk);
-    while (!s_axi_arready && my_epoch == epoch) @(posedge clk);
-    if (my_epoch != epoch) return;
-    s_axi_arvalid <= 1'b0;
-    s_axi_araddr  <= 15'($urandom);
-    while (r_done < target && my_epoch == epoch) @(posedge clk);
+    bit done;
+    master.read(addr, delay, done);
   endtask
 
   // Present a write so that its handshakes complete at edge kk
   task automatic write_at(longint kk, bit [14:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
-    int target = b_done + 1;
+    bit ready;
     if (cyc >= kk) $fatal(1, "write planned at E(%0d) too late, now E(%0d)", kk, cyc);
     while (cyc != kk - 1) @(posedge clk);
-    s_axi_awaddr  <= addr;
-    s_axi_awvalid <= 1'b1;
-    s_axi_wdata   <= data;
-    s_axi_wstrb   <= strb;
-    s_axi_wvalid  <= 1'b1;
-    @(posedge clk);
-    if (!(s_axi_awready && s_axi_wready)) $fatal(1, "write channel busy at E(%0d)", kk);
-    s_axi_awvalid <= 1'b0;
-    s_axi_wvalid  <= 1'b0;
-    while (b_done < target) @(posedge clk);
+    master.write_now(addr, data, strb, ready);
+    if (!ready) $fatal(1, "write channel busy at E(%0d)", kk);
     if (last_write_k != kk) $fatal(1, "write accepted at E(%0d), planned E(%0d)", last_write_k, kk);
   endtask
 
   task automatic read_at(longint kk, bit [14:0] addr);
-    int target = r_done + 1;
+    bit ready;
     if (cyc >= kk) $fatal(1, "read planned at E(%0d) too late", kk);
     while (cyc != kk - 1) @(posedge clk);
-    s_axi_araddr  <= addr;
-    s_axi_arvalid <= 1'b1;
-    @(posedge clk);
-    if (!s_axi_arready) $fatal(1, "read channel busy at E(%0d)", kk);
-    s_axi_arvalid <= 1'b0;
-    while (r_done < target) @(posedge clk);
+    master.read_now(addr, ready);
+    if (!ready) $fatal(1, "read channel busy at E(%0d)", kk);
     if (last_read_k != kk) $fatal(1, "read accepted at E(%0d), planned E(%0d)", last_read_k, kk);
   endtask
 
   task automatic expect_write(bit [14:0] addr, bit [31:0] data, int resp, bit [3:0] strb = 4'hF);
     axi_write(addr, data, strb);
-    if (last_bresp != resp)
-      $fatal(1, "write %h <- %h answered %0d, test expects %0d", addr, data, last_bresp, resp);
+    if (master.last_bresp != resp)
+      $fatal(1, "write %h <- %h answered %0d, test expects %0d", addr, data, master.last_bresp, resp);
   endtask
 
   task automatic expect_read(bit [14:0] addr, bit [31:0] data, int resp = OKAY);
     axi_read(addr);
-    if (last_rresp != resp || last_rdata != data)
-      $fatal(1, "read %h gave %0d %h, test expects %0d %h", addr, last_rresp, last_rdata, resp,
+    if (master.last_rresp != resp || master.last_rdata != data)
+      $fatal(1, "read %h gave %0d %h, test expects %0d %h", addr, master.last_rresp, master.last_rdata, resp,
              data);
   endtask
 
@@ -643,11 +554,8 @@ module tb_regs;
   task automatic apply_reset(real offset, int hold);
     bit [31:0] enable = $urandom;
     #(offset);
-    epoch++;
+    master.abandon();
     rst_n = 1'b0;
-    s_axi_awvalid = 1'b0;
-    s_axi_wvalid = 1'b0;
-    s_axi_arvalid = 1'b0;
     tc_clamp_ev = '0;
     comb_sat_ev = '0;
     model.reset();
@@ -657,28 +565,26 @@ module tb_regs;
     w_seen = 1'b0;
     trig_level_seen = 1'b1;
     trig_edge_k = -100;
-    b_done = 0;
-    r_done = 0;
     reset_expected_settings();
     repeat (hold) @(posedge clk);
     #0.1;
     rst_n = 1'b1;
-    s_axi_awaddr  <= A_IRQ_EN;
-    s_axi_wdata   <= enable;
-    s_axi_wstrb   <= 4'hF;
-    s_axi_awvalid <= 1'b1;
-    s_axi_wvalid  <= 1'b1;
-    s_axi_araddr  <= A_IRQ_EN;
-    s_axi_arvalid <= 1'b1;
+    axi.awaddr  <= A_IRQ_EN;
+    axi.wdata   <= enable;
+    axi.wstrb   <= 4'hF;
+    axi.awvalid <= 1'b1;
+    axi.wvalid  <= 1'b1;
+    axi.araddr  <= A_IRQ_EN;
+    axi.arvalid <= 1'b1;
     @(posedge clk);
-    if (!(s_axi_awready && s_axi_wready && s_axi_arready)) $fatal(1, "not ready at E(0)");
-    s_axi_awvalid <= 1'b0;
-    s_axi_wvalid  <= 1'b0;
-    s_axi_arvalid <= 1'b0;
-    while (b_done < 1 || r_done < 1) @(posedge clk);
+    if (!(axi.awready && axi.wready && axi.arready)) $fatal(1, "not ready at E(0)");
+    axi.awvalid <= 1'b0;
+    axi.wvalid  <= 1'b0;
+    axi.arvalid <= 1'b0;
+    while (master.b_done < 1 || master.r_done < 1) @(posedge clk);
     if (last_write_k != 0 || last_read_k != 0)
       $fatal(1, "E(0) accesses accepted at E(%0d) and E(%0d)", last_write_k, last_read_k);
-    if (last_rdata != {21'd0, enable[10:0]}) $fatal(1, "E(0) read %h", last_rdata);
+    if (master.last_rdata != {21'd0, enable[10:0]}) $fatal(1, "E(0) read %h", master.last_rdata);
   endtask
 
   // ==========================================================================
@@ -731,7 +637,7 @@ module tb_regs;
     join
     expect_read(A_CLAMP, 32'h008);
     axi_read(A_STATUS);
-    if (!last_rdata[ST_CLAMP]) $fatal(1, "clamp status not set");
+    if (!master.last_rdata[ST_CLAMP]) $fatal(1, "clamp status not set");
     wait_clocks(4);
     if (irq !== 1'b1) $fatal(1, "irq low with an enabled flag set");
 
@@ -746,7 +652,7 @@ module tb_regs;
     // Write one to clear, zeros leave flags alone
     expect_write(A_STATUS, 32'h0, OKAY);
     axi_read(A_STATUS);
-    if (!last_rdata[ST_CLAMP]) $fatal(1, "status cleared by zeros");
+    if (!master.last_rdata[ST_CLAMP]) $fatal(1, "status cleared by zeros");
     expect_write(A_STATUS, 32'h7FF, OKAY);
     expect_read(A_STATUS, 0);
     wait_clocks(4);
@@ -758,7 +664,7 @@ module tb_regs;
     @(posedge clk);
     comb_sat_ev <= 2'b00;
     axi_read(A_STATUS);
-    if (!last_rdata[ST_SAT]) $fatal(1, "saturation status not set");
+    if (!master.last_rdata[ST_SAT]) $fatal(1, "saturation status not set");
     expect_write(A_STATUS, 32'h7FF, OKAY);
 
     // Interrupt enable masks the line
@@ -782,7 +688,7 @@ module tb_regs;
     longint kk = cyc + 3;
     bit [63:0] count = 64'(4 * kk);
     read_at(kk, A_COUNT_LO);
-    if (last_rdata != count[31:0]) $fatal(1, "COUNT_LO %h at E(%0d)", last_rdata, kk);
+    if (master.last_rdata != count[31:0]) $fatal(1, "COUNT_LO %h at E(%0d)", master.last_rdata, kk);
     expect_read(A_COUNT_HI, count[63:32]);
     $display("count checked");
   endtask
@@ -799,7 +705,7 @@ module tb_regs;
     expect_read(A_TRIG_LO, time_value[31:0]);
     expect_read(A_TRIG_HI, time_value[63:32]);
     axi_read(A_STATUS);
-    if (!last_rdata[ST_TRIG]) $fatal(1, "trigger flag not set");
+    if (!master.last_rdata[ST_TRIG]) $fatal(1, "trigger flag not set");
     #0.3 trigger = 1'b0;
     wait_clocks(5);
     expect_read(A_TRIG_LO, time_value[31:0]);
@@ -865,7 +771,7 @@ module tb_regs;
     // Nonzero noise levels below 2.0 are refused with PROG_ERR
     expect_write(A_OUT + 15'h08, 32'h000C_0001, SLVERR);
     axi_read(A_STATUS);
-    if (last_rdata != (1 << ST_PROG_ERR)) $fatal(1, "noise refusal flags %h", last_rdata);
+    if (master.last_rdata != (1 << ST_PROG_ERR)) $fatal(1, "noise refusal flags %h", master.last_rdata);
     expect_write(A_STATUS, 32'h7FF, OKAY);
     expect_write(A_OUT + 15'h08, 32'h0000_1FFF, SLVERR);
     expect_write(A_OUT + 15'h48, 32'h000B_0003, SLVERR);
@@ -912,9 +818,9 @@ module tb_regs;
     bit [63:0] t = 64'(4 * kk + offset);
     set_commit_time(t);
     write_at(kk, A_COMMIT_CTRL, ctrl);
-    if (last_bresp != resp)
+    if (master.last_bresp != resp)
       $fatal(1, "commit at E(%0d) with T = 4k + %0d answered %0d, test expects %0d", kk, offset,
-             last_bresp, resp);
+             master.last_bresp, resp);
   endtask
 
   task automatic test_commits();
@@ -934,7 +840,7 @@ module tb_regs;
       wait_applied(applied);
       expect_read(A_SEQ_STATE, 0);
       axi_read(A_STATUS);
-      if (!last_rdata[ST_COMMIT]) $fatal(1, "commit flag not set");
+      if (!master.last_rdata[ST_COMMIT]) $fatal(1, "commit flag not set");
       expect_write(A_STATUS, 32'h7FF, OKAY);
     end
 
@@ -942,7 +848,7 @@ module tb_regs;
     kk = cyc + 40;
     commit_at(kk, LEAD - 1, 32'hFFF, SLVERR);
     axi_read(A_STATUS);
-    if (last_rdata != (1 << ST_LATE)) $fatal(1, "late commit flags %h", last_rdata);
+    if (master.last_rdata != (1 << ST_LATE)) $fatal(1, "late commit flags %h", master.last_rdata);
     expect_write(A_STATUS, 32'h7FF, OKAY);
     expect_read(A_SEQ_STATE, 0);
 
@@ -959,7 +865,7 @@ module tb_regs;
     kk = cyc + 40;
     commit_at(kk, 4 * 200, 32'h0F0, SLVERR);
     axi_read(A_STATUS);
-    if (last_rdata != (1 << ST_BUSY)) $fatal(1, "busy commit flags %h", last_rdata);
+    if (master.last_rdata != (1 << ST_BUSY)) $fatal(1, "busy commit flags %h", master.last_rdata);
     expect_write(A_STATUS, 32'h7FF, OKAY);
 
     // Staging writes after the commit are not part of it
@@ -991,7 +897,7 @@ module tb_regs;
     wait_clocks(60);
     if (applies_checked != applied) $fatal(1, "cancelled commit applied");
     axi_read(A_STATUS);
-    if (last_rdata[ST_COMMIT]) $fatal(1, "cancelled commit set COMMIT");
+    if (master.last_rdata[ST_COMMIT]) $fatal(1, "cancelled commit set COMMIT");
 
     // One sample inside the lead, the cancel is too late
     kk = cyc + 40;
@@ -1000,7 +906,7 @@ module tb_regs;
     kk = longint'((pend - LEAD) >> 2) + 1;
     if (64'(4 * kk + LEAD) <= pend || 64'(4 * kk) > pend) $fatal(1, "cancel not inside the lead");
     write_at(kk, A_COMMIT_CTRL, 32'h8000_0FFF);
-    if (last_bresp != OKAY) $fatal(1, "cancel refused");
+    if (master.last_bresp != OKAY) $fatal(1, "cancel refused");
     expect_read(A_SEQ_STATE, 1);
     wait_applied(applied);
 
@@ -1011,8 +917,8 @@ module tb_regs;
       commit_at(kk, LEAD + 101, 32'h001, OKAY);
       pend = 64'(4 * kk + LEAD + 101);
       read_at(longint'(pend >> 2) + j, A_SEQ_STATE);
-      if (last_rdata != ((j < 0) ? 1 : 0))
-        $fatal(1, "SEQ_STATE %h at floor(T / 4) %0d", last_rdata, j);
+      if (master.last_rdata != ((j < 0) ? 1 : 0))
+        $fatal(1, "SEQ_STATE %h at floor(T / 4) %0d", master.last_rdata, j);
       wait_applied(applied);
     end
 
@@ -1050,7 +956,7 @@ module tb_regs;
       write_at(kk, A_IRQ_EN, 32'h155);
       read_at(kk, A_IRQ_EN);
     join
-    if (last_rdata != 32'h155) $fatal(1, "same-clock read of IRQ_EN gave %h", last_rdata);
+    if (master.last_rdata != 32'h155) $fatal(1, "same-clock read of IRQ_EN gave %h", master.last_rdata);
 
     @(posedge clk);
     comb_sat_ev <= 2'b01;
@@ -1061,21 +967,21 @@ module tb_regs;
       write_at(kk, A_STATUS, 32'h020);
       read_at(kk, A_STATUS);
     join
-    if (last_rdata[ST_SAT]) $fatal(1, "same-clock read of STATUS missed the clear");
+    if (master.last_rdata[ST_SAT]) $fatal(1, "same-clock read of STATUS missed the clear");
 
     kk = cyc + 4;
     fork
       write_at(kk, A_COMMIT_LO, 32'hCAFE_0001);
       read_at(kk, A_COMMIT_LO);
     join
-    if (last_rdata != 32'hCAFE_0001) $fatal(1, "same-clock read of COMMIT_LO gave %h", last_rdata);
+    if (master.last_rdata != 32'hCAFE_0001) $fatal(1, "same-clock read of COMMIT_LO gave %h", master.last_rdata);
 
     kk = cyc + 4;
     fork
       write_at(kk, A_OUT + 15'h08, 32'h0000_0005);
       read_at(kk, A_STATUS);
     join
-    if (!last_rdata[ST_PROG_ERR]) $fatal(1, "same-clock read missed PROG_ERR");
+    if (!master.last_rdata[ST_PROG_ERR]) $fatal(1, "same-clock read missed PROG_ERR");
 
     set_commit_time(64'd0);
     kk = cyc + 4;
@@ -1083,7 +989,7 @@ module tb_regs;
       write_at(kk, A_COMMIT_CTRL, 32'h1);
       read_at(kk, A_STATUS);
     join
-    if (!last_rdata[ST_LATE]) $fatal(1, "same-clock read missed LATE");
+    if (!master.last_rdata[ST_LATE]) $fatal(1, "same-clock read missed LATE");
 
     // A read one clock before the write does not see it
     kk = cyc + 4;
@@ -1091,7 +997,7 @@ module tb_regs;
       write_at(kk + 1, A_STATUS, 32'h7FF);
       read_at(kk, A_STATUS);
     join
-    if (!last_rdata[ST_LATE]) $fatal(1, "read saw a later write");
+    if (!master.last_rdata[ST_LATE]) $fatal(1, "read saw a later write");
     expect_read(A_STATUS, 0);
 
     // A read and a write of the sequencer's space in one clock
@@ -1100,7 +1006,7 @@ module tb_regs;
       write_at(kk, A_STAGE + 15'h0084, 32'h1234_5678);
       read_at(kk, A_STAGE + 15'h0084);
     join
-    if (last_rdata != 32'h1234_5678) $fatal(1, "same-clock staging read gave %h", last_rdata);
+    if (master.last_rdata != 32'h1234_5678) $fatal(1, "same-clock staging read gave %h", master.last_rdata);
 
     // A read of the sequencer's space behind an unfinished local write
     kk = cyc + 4;
@@ -1145,8 +1051,8 @@ module tb_regs;
   endfunction
 
   task automatic random_writes(int n);
-    int my_epoch = epoch;
-    for (int i = 0; i < n && my_epoch == epoch; i++) begin
+    int my_epoch = master.epoch;
+    for (int i = 0; i < n && my_epoch == master.epoch; i++) begin
       int pick = $urandom_range(0, 99);
       int aw_delay = $urandom_range(0, 3);
       int w_delay = $urandom_range(0, 3);
@@ -1169,8 +1075,8 @@ module tb_regs;
   endtask
 
   task automatic random_reads(int n);
-    int my_epoch = epoch;
-    for (int i = 0; i < n && my_epoch == epoch; i++) begin
+    int my_epoch = master.epoch;
+    for (int i = 0; i < n && my_epoch == master.epoch; i++) begin
       bit [14:0] addr = random_address();
       if ($urandom_range(0, 7) == 0) addr = A_SEQ_STATE;
       if ($urandom_range(0, 9) == 0) addr = A_COUNT_LO + 15'($urandom_range(0, 1) * 4);
@@ -1195,8 +1101,8 @@ module tb_regs;
 
   task automatic random_phase(int n, bit with_reset);
     traffic_done = 1'b0;
-    bready_percent = $urandom_range(30, 100);
-    rready_percent = $urandom_range(30, 100);
+    master.bready_percent = $urandom_range(30, 100);
+    master.rready_percent = $urandom_range(30, 100);
     fork
       begin
         fork
@@ -1216,8 +1122,8 @@ module tb_regs;
         end
       end
     join
-    bready_percent = 100;
-    rready_percent = 100;
+    master.bready_percent = 100;
+    master.rready_percent = 100;
     while (exp_writes.size() > 0 || exp_reads.size() > 0) @(posedge clk);
   endtask
 
@@ -1231,6 +1137,10 @@ module tb_regs;
 
   initial begin
     model = new(BUILD, FARROW_W, FARROW_M, SEED0, SEED1);
+    master = new(axi);
+    fork
+      master.run();
+    join_none
     reset_expected_settings();
     repeat (3) @(posedge clk);
     apply_reset(0.3, 3);

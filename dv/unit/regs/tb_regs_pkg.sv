@@ -1,6 +1,28 @@
 // ============================================================================
-// tb_regs_pkg.sv  Reference model of the registers and host commits
+// tb_regs_pkg.sv  Register model and the shared AXI4-Lite master
 // ============================================================================
+
+interface tb_axi_if (
+    input logic clk
+);
+  logic [14:0] awaddr = '0;
+  logic        awvalid = 1'b0;
+  logic        awready;
+  logic [31:0] wdata = '0;
+  logic [ 3:0] wstrb = '0;
+  logic        wvalid = 1'b0;
+  logic        wready;
+  logic [ 1:0] bresp;
+  logic        bvalid;
+  logic        bready = 1'b1;
+  logic [14:0] araddr = '0;
+  logic        arvalid = 1'b0;
+  logic        arready;
+  logic [31:0] rdata;
+  logic [ 1:0] rresp;
+  logic        rvalid;
+  logic        rready = 1'b1;
+endinterface
 
 package tb_regs_pkg;
 
@@ -498,6 +520,138 @@ package tb_regs_pkg;
       return OKAY;
     endfunction
 
+  endclass
+
+  // --------------------------------------------------------------------------
+  // AXI4-Lite master
+  // --------------------------------------------------------------------------
+  // One transfer per call, with AW and W each delayed on their own. A reset
+  // raises the epoch, which abandons every call in flight. The response
+  // channels take random backpressure.
+  class tb_axi_master;
+    virtual tb_axi_if vif;
+    int               epoch = 0;
+    int               b_done = 0;
+    int               r_done = 0;
+    bit        [ 1:0] last_bresp;
+    bit        [ 1:0] last_rresp;
+    bit        [31:0] last_rdata;
+    int               bready_percent = 100;
+    int               rready_percent = 100;
+
+    function new(virtual tb_axi_if vif);
+      this.vif = vif;
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge vif.clk);
+        if (vif.bvalid && vif.bready) begin
+          last_bresp = vif.bresp;
+          b_done++;
+        end
+        if (vif.rvalid && vif.rready) begin
+          last_rresp = vif.rresp;
+          last_rdata = vif.rdata;
+          r_done++;
+        end
+        vif.bready <= ($urandom_range(0, 99) < bready_percent);
+        vif.rready <= ($urandom_range(0, 99) < rready_percent);
+      end
+    endtask
+
+    function void abandon();
+      epoch++;
+      vif.awvalid = 1'b0;
+      vif.wvalid  = 1'b0;
+      vif.arvalid = 1'b0;
+      b_done = 0;
+      r_done = 0;
+    endfunction
+
+    task drive_aw(int my_epoch, bit [14:0] addr, int delay);
+      repeat (delay) @(posedge vif.clk);
+      if (my_epoch != epoch) return;
+      vif.awaddr  <= addr;
+      vif.awvalid <= 1'b1;
+      @(posedge vif.clk);
+      while (!vif.awready && my_epoch == epoch) @(posedge vif.clk);
+      if (my_epoch != epoch) return;
+      vif.awvalid <= 1'b0;
+      vif.awaddr  <= 15'($urandom);
+    endtask
+
+    task drive_w(int my_epoch, bit [31:0] data, bit [3:0] strb, int delay);
+      repeat (delay) @(posedge vif.clk);
+      if (my_epoch != epoch) return;
+      vif.wdata  <= data;
+      vif.wstrb  <= strb;
+      vif.wvalid <= 1'b1;
+      @(posedge vif.clk);
+      while (!vif.wready && my_epoch == epoch) @(posedge vif.clk);
+      if (my_epoch != epoch) return;
+      vif.wvalid <= 1'b0;
+      vif.wdata  <= $urandom;
+      vif.wstrb  <= 4'($urandom);
+    endtask
+
+    // Returns 0 when a reset abandoned the write
+    task write(bit [14:0] addr, bit [31:0] data, bit [3:0] strb, int aw_delay, int w_delay,
+               output bit done);
+      int my_epoch = epoch;
+      int target = b_done + 1;
+      fork
+        drive_aw(my_epoch, addr, aw_delay);
+        drive_w(my_epoch, data, strb, w_delay);
+      join
+      while (b_done < target && my_epoch == epoch) @(posedge vif.clk);
+      done = (my_epoch == epoch);
+    endtask
+
+    task read(bit [14:0] addr, int delay, output bit done);
+      int my_epoch = epoch;
+      int target = r_done + 1;
+      done = 1'b0;
+      repeat (delay) @(posedge vif.clk);
+      if (my_epoch != epoch) return;
+      vif.araddr  <= addr;
+      vif.arvalid <= 1'b1;
+      @(posedge vif.clk);
+      while (!vif.arready && my_epoch == epoch) @(posedge vif.clk);
+      if (my_epoch != epoch) return;
+      vif.arvalid <= 1'b0;
+      vif.araddr  <= 15'($urandom);
+      while (r_done < target && my_epoch == epoch) @(posedge vif.clk);
+      done = (my_epoch == epoch);
+    endtask
+
+    // Both halves of a write, presented so that they complete at the next
+    // edge. Returns whether the slave was ready there.
+    task write_now(bit [14:0] addr, bit [31:0] data, bit [3:0] strb, output bit ready);
+      int target = b_done + 1;
+      vif.awaddr  <= addr;
+      vif.awvalid <= 1'b1;
+      vif.wdata   <= data;
+      vif.wstrb   <= strb;
+      vif.wvalid  <= 1'b1;
+      @(posedge vif.clk);
+      ready = vif.awready && vif.wready;
+      vif.awvalid <= 1'b0;
+      vif.wvalid  <= 1'b0;
+      if (!ready) return;
+      while (b_done < target) @(posedge vif.clk);
+    endtask
+
+    task read_now(bit [14:0] addr, output bit ready);
+      int target = r_done + 1;
+      vif.araddr  <= addr;
+      vif.arvalid <= 1'b1;
+      @(posedge vif.clk);
+      ready = vif.arready;
+      vif.arvalid <= 1'b0;
+      if (!ready) return;
+      while (r_done < target) @(posedge vif.clk);
+    endtask
   endclass
 
 endpackage

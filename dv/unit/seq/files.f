@@ -19,5 +19,6 @@ dv/checkers/hce_regs_checker.sv
 dv/checkers/hce_seq_checker.sv
 dv/checkers/hce_regs_bind.sv
 dv/checkers/hce_seq_bind.sv
+dv/unit/regs/tb_regs_pkg.sv
 dv/unit/seq/tb_seq_pkg.sv
 dv/unit/seq/tb_seq.sv

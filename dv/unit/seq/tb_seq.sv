@@ -6,6 +6,7 @@
 
 module tb_seq;
   import tb_seq_pkg::*;
+  import tb_regs_pkg::tb_axi_master;
 
   // ==========================================================================
   // Settings
@@ -21,23 +22,8 @@ module tb_seq;
   logic rst_n = 1'b0;
   always #1.111 clk = ~clk;
 
-  logic [14:0] s_axi_awaddr = '0;
-  logic s_axi_awvalid = 1'b0;
-  logic s_axi_awready;
-  logic [31:0] s_axi_wdata = '0;
-  logic [3:0] s_axi_wstrb = '0;
-  logic s_axi_wvalid = 1'b0;
-  logic s_axi_wready;
-  logic [1:0] s_axi_bresp;
-  logic s_axi_bvalid;
-  logic s_axi_bready = 1'b1;
-  logic [14:0] s_axi_araddr = '0;
-  logic s_axi_arvalid = 1'b0;
-  logic s_axi_arready;
-  logic [31:0] s_axi_rdata;
-  logic [1:0] s_axi_rresp;
-  logic s_axi_rvalid;
-  logic s_axi_rready = 1'b1;
+  tb_axi_if axi (.clk(clk));
+  tb_axi_master master;
 
   logic trigger = 1'b0;
   logic irq;
@@ -82,25 +68,25 @@ module tb_seq;
   hce_regs u_regs (
       .clk              (clk),
       .rst_n            (rst_n),
-      .s_axi_awaddr     (s_axi_awaddr),
+      .s_axi_awaddr     (axi.awaddr),
       .s_axi_awprot     (3'b000),
-      .s_axi_awvalid    (s_axi_awvalid),
-      .s_axi_awready    (s_axi_awready),
-      .s_axi_wdata      (s_axi_wdata),
-      .s_axi_wstrb      (s_axi_wstrb),
-      .s_axi_wvalid     (s_axi_wvalid),
-      .s_axi_wready     (s_axi_wready),
-      .s_axi_bresp      (s_axi_bresp),
-      .s_axi_bvalid     (s_axi_bvalid),
-      .s_axi_bready     (s_axi_bready),
-      .s_axi_araddr     (s_axi_araddr),
+      .s_axi_awvalid    (axi.awvalid),
+      .s_axi_awready    (axi.awready),
+      .s_axi_wdata      (axi.wdata),
+      .s_axi_wstrb      (axi.wstrb),
+      .s_axi_wvalid     (axi.wvalid),
+      .s_axi_wready     (axi.wready),
+      .s_axi_bresp      (axi.bresp),
+      .s_axi_bvalid     (axi.bvalid),
+      .s_axi_bready     (axi.bready),
+      .s_axi_araddr     (axi.araddr),
       .s_axi_arprot     (3'b000),
-      .s_axi_arvalid    (s_axi_arvalid),
-      .s_axi_arready    (s_axi_arready),
-      .s_axi_rdata      (s_axi_rdata),
-      .s_axi_rresp      (s_axi_rresp),
-      .s_axi_rvalid     (s_axi_rvalid),
-      .s_axi_rready     (s_axi_rready),
+      .s_axi_arvalid    (axi.arvalid),
+      .s_axi_arready    (axi.arready),
+      .s_axi_rdata      (axi.rdata),
+      .s_axi_rresp      (axi.rresp),
+      .s_axi_rvalid     (axi.rvalid),
+      .s_axi_rready     (axi.rready),
       .trigger          (trigger),
       .irq              (irq),
       .regs_count       (regs_count),
@@ -182,7 +168,6 @@ module tb_seq;
   seq_model model;
   longint k_now = -1;
   longint clocks = 0;
-  int epoch = 0;
 
   always @(posedge clk) begin
     clocks++;
@@ -466,21 +451,9 @@ module tb_seq;
   // ==========================================================================
   // AXI4-Lite master
   // ==========================================================================
-  int bready_percent = 100;
-  int rready_percent = 100;
-  int b_done = 0;
-  int r_done = 0;
-  bit [1:0] last_bresp;
-  bit [1:0] last_rresp;
-  bit [31:0] last_rdata;
   longint last_write_k;
   longint read_accept_k;
   bit read_is_ram;
-
-  always @(posedge clk) begin
-    s_axi_bready <= ($urandom_range(0, 99) < bready_percent);
-    s_axi_rready <= ($urandom_range(0, 99) < rready_percent);
-  end
 
   function automatic bit sequencer_address(bit [14:0] a);
     return (a >= 15'h0200 && a < 15'h0210) || (a >= 15'h0300 && a < 15'h0318) ||
@@ -494,100 +467,57 @@ module tb_seq;
   always @(posedge clk) begin
     int latency;
     if (rst_n === 1'b1 && k_now >= 0) begin
-      if (s_axi_awvalid && s_axi_awready) begin
+      if (axi.awvalid && axi.awready) begin
         aw_seen = 1'b1;
-        aw_addr_seen = s_axi_awaddr;
+        aw_addr_seen = axi.awaddr;
       end
-      if (s_axi_wvalid && s_axi_wready) w_seen = 1'b1;
+      if (axi.wvalid && axi.wready) w_seen = 1'b1;
       if (aw_seen && w_seen) begin
         last_write_k = k_now;
         aw_seen = 1'b0;
         w_seen = 1'b0;
       end
-      if (s_axi_arvalid && s_axi_arready) begin
+      if (axi.arvalid && axi.arready) begin
         read_accept_k = k_now;
-        read_is_ram   = (s_axi_araddr >= A_SCEN);
+        read_is_ram   = (axi.araddr >= A_SCEN);
       end
-      if (s_axi_bvalid && s_axi_bready) begin
-        last_bresp = s_axi_bresp;
-        b_done++;
-      end
-      if (s_axi_rvalid && s_axi_rready) begin
-        last_rresp = s_axi_rresp;
-        last_rdata = s_axi_rdata;
+      if (axi.rvalid && axi.rready) begin
         if (read_is_ram) begin
           latency = int'(k_now - read_accept_k);
           if (latency > RAM_READ_BOUND)
             fail($sformatf("RAM read answered %0d clocks after its address", latency));
           if (latency > ram_read_worst) ram_read_worst = latency;
         end
-        r_done++;
       end
     end
   end
 
-  task automatic drive_aw(int my_epoch, bit [14:0] addr, int delay);
-    repeat (delay) @(posedge clk);
-    if (my_epoch != epoch) return;
-    s_axi_awaddr  <= addr;
-    s_axi_awvalid <= 1'b1;
-    @(posedge clk);
-    while (!s_axi_awready && my_epoch == epoch) @(posedge clk);
-    if (my_epoch != epoch) return;
-    s_axi_awvalid <= 1'b0;
-  endtask
-
-  task automatic drive_w(int my_epoch, bit [31:0] data, int delay);
-    repeat (delay) @(posedge clk);
-    if (my_epoch != epoch) return;
-    s_axi_wdata  <= data;
-    s_axi_wstrb  <= 4'hF;
-    s_axi_wvalid <= 1'b1;
-    @(posedge clk);
-    while (!s_axi_wready && my_epoch == epoch) @(posedge clk);
-    if (my_epoch != epoch) return;
-    s_axi_wvalid <= 1'b0;
-  endtask
-
   // A write to the sequencer is checked against the model when its host
   // port answer arrives, and its response against that answer.
   task automatic axi_write(bit [14:0] addr, bit [31:0] data, int max_delay = 1);
-    int my_epoch = epoch;
-    int target = b_done + 1;
-    fork
-      drive_aw(my_epoch, addr, $urandom_range(0, max_delay));
-      drive_w(my_epoch, data, $urandom_range(0, max_delay));
-    join
-    while (b_done < target && my_epoch == epoch) @(posedge clk);
-    if (my_epoch != epoch) return;
+    bit done;
+    master.write(addr, data, 4'hF, $urandom_range(0, max_delay), $urandom_range(0, max_delay),
+                 done);
+    if (!done) return;
     if (sequencer_address(addr)) begin
       int resp;
       if (expected_bresp.size() == 0)
         fail($sformatf("write %h answered before the sequencer", addr));
       resp = expected_bresp.pop_front();
-      if (last_bresp != 2'(resp))
-        fail($sformatf("write %h response %0d, expected %0d", addr, last_bresp, resp));
+      if (master.last_bresp != 2'(resp))
+        fail($sformatf("write %h response %0d, expected %0d", addr, master.last_bresp, resp));
     end
   endtask
 
   task automatic axi_read(bit [14:0] addr, int max_delay = 1);
-    int my_epoch = epoch;
-    int target = r_done + 1;
-    repeat ($urandom_range(0, max_delay)) @(posedge clk);
-    if (my_epoch != epoch) return;
-    s_axi_araddr  <= addr;
-    s_axi_arvalid <= 1'b1;
-    @(posedge clk);
-    while (!s_axi_arready && my_epoch == epoch) @(posedge clk);
-    if (my_epoch != epoch) return;
-    s_axi_arvalid <= 1'b0;
-    while (r_done < target && my_epoch == epoch) @(posedge clk);
+    bit done;
+    master.read(addr, $urandom_range(0, max_delay), done);
   endtask
 
   task automatic expect_write(bit [14:0] addr, bit [31:0] data, int resp);
     axi_write(addr, data);
-    if (last_bresp != 2'(resp))
-      fail($sformatf("write %h <- %h answered %0d, test expects %0d", addr, data, last_bresp, resp
+    if (master.last_bresp != 2'(resp))
+      fail($sformatf("write %h <- %h answered %0d, test expects %0d", addr, data, master.last_bresp, resp
            ));
   endtask
 
@@ -595,7 +525,7 @@ module tb_seq;
     check_state = 1'b1;
     axi_read(A_SEQ_STATE);
     check_state = 1'b0;
-    if (last_rdata != value) fail($sformatf("SEQ_STATE %h, test expects %h", last_rdata, value));
+    if (master.last_rdata != value) fail($sformatf("SEQ_STATE %h, test expects %h", master.last_rdata, value));
   endtask
 
   task automatic wait_clocks(int n);
@@ -604,25 +534,17 @@ module tb_seq;
 
   // Writes planned at an exact acceptance clock
   task automatic write_at(longint kk, bit [14:0] addr, bit [31:0] data);
-    int target = b_done + 1;
+    bit ready;
     if (longint'(regs_count >> 2) >= kk - 1)
       fail($sformatf("write planned at E(%0d) too late", kk));
     do @(posedge clk); while (longint'(regs_count >> 2) != kk - 1);
-    s_axi_awaddr  <= addr;
-    s_axi_awvalid <= 1'b1;
-    s_axi_wdata   <= data;
-    s_axi_wstrb   <= 4'hF;
-    s_axi_wvalid  <= 1'b1;
-    @(posedge clk);
-    if (!(s_axi_awready && s_axi_wready)) fail("write channel busy");
-    s_axi_awvalid <= 1'b0;
-    s_axi_wvalid  <= 1'b0;
-    while (b_done < target) @(posedge clk);
+    master.write_now(addr, data, 4'hF, ready);
+    if (!ready) fail("write channel busy");
     if (last_write_k != kk)
       fail($sformatf("write accepted at E(%0d), planned E(%0d)", last_write_k, kk));
     if (sequencer_address(addr)) begin
       int resp = expected_bresp.pop_front();
-      if (last_bresp != 2'(resp)) fail($sformatf("write %h response %0d", addr, last_bresp));
+      if (master.last_bresp != 2'(resp)) fail($sformatf("write %h response %0d", addr, master.last_bresp));
     end
   endtask
 
@@ -631,11 +553,8 @@ module tb_seq;
   // ==========================================================================
   task automatic apply_reset(real offset);
     #(offset);
-    epoch++;
+    master.abandon();
     rst_n = 1'b0;
-    s_axi_awvalid = 1'b0;
-    s_axi_wvalid = 1'b0;
-    s_axi_arvalid = 1'b0;
     model.reset();
     seen.delete();
     expected_bresp.delete();
@@ -646,8 +565,6 @@ module tb_seq;
     trig_start_k = -100;
     aw_seen = 1'b0;
     w_seen = 1'b0;
-    b_done = 0;
-    r_done = 0;
     repeat (3) @(posedge clk);
     #0.1;
     rst_n = 1'b1;
@@ -889,7 +806,7 @@ module tb_seq;
     expect_write(A_PLAY_CTRL, 32'h1, SLVERR);
     expect_write(A_PLAY_CTRL, 32'h2, SLVERR);
     axi_read(A_STAGE + 15'h0044);
-    if (last_rdata != 0) fail("staging not cleared by arming");
+    if (master.last_rdata != 0) fail("staging not cleared by arming");
     pulse_trigger();
     expect_state(32'h14);
     expect_write(A_STAGE + 15'h0044, 32'h1, SLVERR);
@@ -902,9 +819,9 @@ module tb_seq;
 
     // Write-only playback registers read zero, START is read only
     axi_read(A_PLAY_CTRL);
-    if (last_rresp != 0 || last_rdata != 0) fail("PLAY_CTRL read");
+    if (master.last_rresp != 0 || master.last_rdata != 0) fail("PLAY_CTRL read");
     axi_read(A_BANK1_ARM);
-    if (last_rresp != 0 || last_rdata != 0) fail("BANK1_ARM read");
+    if (master.last_rresp != 0 || master.last_rdata != 0) fail("BANK1_ARM read");
     expect_write(A_START_LO, 32'h1, SLVERR);
     expect_write(A_PLAY_CTRL, 32'h0, OKAY);
     $display("refusals checked");
@@ -999,7 +916,7 @@ module tb_seq;
       scenario.push_back(b);
     end
     reader_run = 1'b1;
-    rready_percent = 60;
+    master.rready_percent = 60;
     fork
       play_scenario(30);
       ram_reader();
@@ -1009,7 +926,7 @@ module tb_seq;
         reader_run = 1'b0;
       end
     join
-    rready_percent = 100;
+    master.rready_percent = 100;
     $display("RAM reads during playback checked, worst %0d clocks", ram_read_worst);
   endtask
 
@@ -1128,6 +1045,10 @@ module tb_seq;
   // ==========================================================================
   initial begin
     model = new();
+    master = new(axi);
+    fork
+      master.run();
+    join_none
     apply_reset(0.3);
 
     test_basic();
