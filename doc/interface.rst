@@ -720,7 +720,7 @@ the acceptance of the first refill write. Playback is sustained without
 underrun when the last groups of consecutive banks complete at least
 P = 2,048 + 1 + D + COMMIT_LEAD / 4 + h clocks apart, which is 128 records
 per P clocks with full banks. The rate is
-tested with h = 100 clocks, so P = 2,168 clocks (8,672 samples) for 128
+specified for h = 100 clocks, so P = 2,168 clocks (8,672 samples) for 128
 records, or one record every 67.75 samples, with a host that writes on every
 clock and holds BREADY high. Bursts may be faster, down to one group every
 S_MIN samples, for as many records as the armed banks hold.
