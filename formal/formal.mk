@@ -4,7 +4,7 @@
 
 SBY          ?= sby
 FORMAL_BUILD ?= build/formal
-FORMAL_TASKS ?= local fetch group fields bmc cover
+FORMAL_TASKS ?= local fetch group fields host bmc cover
 
 .PHONY: formal
 

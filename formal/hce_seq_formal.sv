@@ -4,11 +4,11 @@
 
 module hce_seq_formal (
     input logic        clk,
-    input logic        req_in,
-    input logic        we_in,
-    input logic [14:0] addr_in,
-    input logic [31:0] wdata_in,
-    input logic [ 1:0] lag_in,
+    input logic        wr_in,
+    input logic [14:0] wr_addr_in,
+    input logic [31:0] wr_data_in,
+    input logic        rd_in,
+    input logic [14:0] rd_addr_in,
     input logic        trig_in
 );
 
@@ -52,51 +52,59 @@ module hce_seq_formal (
   // --------------------------------------------------------------------------
   // Host port driver
   // --------------------------------------------------------------------------
-  // One request at a time, never in the clock right after an answer, with
-  // the payload held and an acceptance count up to four clocks back.
-  logic          host_req;
-  logic          host_we;
-  logic [  14:0] host_addr;
-  logic [  31:0] host_wdata;
-  logic [TW-1:0] host_count = '0;
-  logic          host_ack;
-  logic [  31:0] host_rdata;
-  logic          host_err;
-  logic          open_q = 1'b0;
-  logic          gap_q = 1'b0;
+  // A write and a read may be accepted in every clock, as by the front end:
+  // the slot of clock k carries the count 4k, and while a scenario RAM read
+  // is outstanding no other request is accepted.
+  logic          host_wr_valid = 1'b0;
+  logic [  14:0] host_wr_addr;
+  logic [  31:0] host_wr_data;
+  logic          host_rd_valid = 1'b0;
+  logic [  14:0] host_rd_addr;
+  wire  [TW-1:0] host_count = (count_q >= TW'(4)) ? count_q - TW'(4) : '0;
+  logic          host_wr_err;
+  logic          host_wr_late;
+  logic          host_wr_busy;
+  logic          host_wr_prog_err;
+  logic [   1:0] host_wr_bank_free;
+  logic [  31:0] host_rd_data;
+  logic          host_rd_err;
+  logic          host_ram_done;
+  logic [  31:0] host_ram_data;
+  logic          ram_open_q = 1'b0;
 
-  wire           issue = rst_n & req_in & ~open_q & ~gap_q & ~host_req;
-  wire  [  14:0] word_addr = {addr_in[14:2], 2'b00};
-  wire           ram_addr = addr_in[14];
-  wire  [   3:0] ram_word = addr_in[5:2];
+  wire           ram_busy = ram_open_q | (host_rd_valid & host_rd_addr[14]);
+  wire  [  14:0] wr_word = {wr_addr_in[14:2], 2'b00};
+  wire  [   3:0] ram_word = wr_addr_in[5:2];
+
+  function automatic logic mapped(input logic [14:0] word);
+    mapped = (word[14] && word[12:8] == 5'd0) || (word >= 15'h0200 && word <= 15'h020C) ||
+        (word >= 15'h0300 && word <= 15'h0314) || (word >= 15'h1000 && word < 15'h1080);
+  endfunction
 
   always @(*) begin
-    if (issue) begin
-      assume (addr_in[1:0] == 2'b00);
-      assume ((ram_addr && addr_in[12:8] == 5'd0) ||
-              (word_addr >= 15'h0200 && word_addr <= 15'h020C) ||
-              (word_addr >= 15'h0300 && word_addr <= 15'h0314) ||
-              (word_addr >= 15'h1000 && word_addr < 15'h1080));
-      if (ram_addr && we_in && ram_word == 4'd15) assume (wdata_in == 32'd0);
-      if (ram_addr && we_in && ram_word == 4'd14) assume (wdata_in < 32'd4096);
-      if (word_addr == 15'h0204 && we_in) assume (wdata_in[7] == 1'b0);
+    if (wr_in) begin
+      assume (wr_addr_in[1:0] == 2'b00);
+      assume (mapped(wr_word));
+      if (wr_addr_in[14] && ram_word == 4'd15) assume (wr_data_in == 32'd0);
+      if (wr_addr_in[14] && ram_word == 4'd14) assume (wr_data_in < 32'd4096);
+      if (wr_word == 15'h0204) assume (wr_data_in[7] == 1'b0);
     end
+    if (rd_in) begin
+      assume (rd_addr_in[1:0] == 2'b00);
+      assume (mapped(rd_addr_in));
+    end
+    if (ram_busy) assume (!wr_in && !rd_in);
   end
 
   always @(posedge clk) begin
-    host_req <= issue;
-    gap_q    <= host_ack;
-    if (host_req) open_q <= 1'b1;
-    else if (host_ack) open_q <= 1'b0;
-    if (issue) begin
-      host_we    <= we_in;
-      host_addr  <= word_addr;
-      host_wdata <= wdata_in;
-      host_count <= (count_q >= TW'(16)) ? count_q - TW'({lag_in, 2'b00}) - TW'(4) : count_q;
-    end
+    host_wr_valid <= rst_n & wr_in;
+    host_rd_valid <= rst_n & rd_in;
+    host_wr_addr  <= wr_word;
+    host_wr_data  <= wr_data_in;
+    host_rd_addr  <= rd_addr_in;
+    if (!rst_n || host_ram_done) ram_open_q <= 1'b0;
+    else if (host_rd_valid && host_rd_addr[14]) ram_open_q <= 1'b1;
   end
-
-  initial host_req = 1'b0;
 
   // --------------------------------------------------------------------------
   // Trigger
@@ -118,7 +126,6 @@ module hce_seq_formal (
   logic                seq_apply;
   logic [         1:0] seq_apply_lane;
   logic                seq_ev_late;
-  logic                seq_ev_busy;
   logic                seq_ev_prog_err;
   logic                seq_ev_underrun;
   logic                seq_ev_commit;
@@ -135,14 +142,21 @@ module hce_seq_formal (
       .clk              (clk),
       .rst_n            (rst_n),
       .regs_count       (count_q),
-      .host_req         (host_req),
-      .host_we          (host_we),
-      .host_addr        (host_addr),
-      .host_wdata       (host_wdata),
+      .host_wr_valid    (host_wr_valid),
+      .host_wr_addr     (host_wr_addr),
+      .host_wr_data     (host_wr_data),
+      .host_rd_valid    (host_rd_valid),
+      .host_rd_addr     (host_rd_addr),
       .host_count       (host_count),
-      .host_ack         (host_ack),
-      .host_rdata       (host_rdata),
-      .host_err         (host_err),
+      .host_wr_err      (host_wr_err),
+      .host_wr_late     (host_wr_late),
+      .host_wr_busy     (host_wr_busy),
+      .host_wr_prog_err (host_wr_prog_err),
+      .host_wr_bank_free(host_wr_bank_free),
+      .host_rd_data     (host_rd_data),
+      .host_rd_err      (host_rd_err),
+      .host_ram_done    (host_ram_done),
+      .host_ram_data    (host_ram_data),
       .regs_trig        (regs_trig),
       .regs_trig_time   (regs_trig_time),
       .seq_pend_fields  (seq_pend_fields),
@@ -151,7 +165,6 @@ module hce_seq_formal (
       .seq_apply        (seq_apply),
       .seq_apply_lane   (seq_apply_lane),
       .seq_ev_late      (seq_ev_late),
-      .seq_ev_busy      (seq_ev_busy),
       .seq_ev_prog_err  (seq_ev_prog_err),
       .seq_ev_underrun  (seq_ev_underrun),
       .seq_ev_commit    (seq_ev_commit),
@@ -240,7 +253,7 @@ module hce_seq_formal (
   logic [            RB-1:0] data_record;
   logic [               4:0] fetch_age = '0;
 
-  wire                       ram_write_done = host_ack & host_we & ~host_err & host_addr[14];
+  wire                       control_write = u_seq.ram_write & (u_seq.ram_write_word == 4'd0);
   wire                       group_start = u_seq.u_fetch.group_start;
   wire  [            RB-1:0] group_first = u_seq.u_fetch.pointer_q;
   wire  [              RB:0] group_last = u_seq.u_fetch.last_index;
@@ -257,14 +270,12 @@ module hce_seq_formal (
     end
   end
 
-  // The ghost takes a write with its answer, one clock after the RAM
-  logic [2*BANK_RECORDS-1:0] past_shadow = '0;
-
+  // The ghost takes each accepted CONTROL word write at its decision
   always @(posedge clk) begin
-    past_shadow <= u_seq.shadow_last;
     if (!rst_n) ghost_shadow <= '0;
-    else if (ram_write_done && host_addr[5:2] == 4'd0)
-      ghost_shadow[{host_addr[13], host_addr[6+:RB]}] <= host_wdata[30];
+    else if (control_write)
+      ghost_shadow[{u_seq.ram_write_bank, u_seq.ram_write_record[RB-1:0]}] <=
+          u_seq.ram_write_data[30];
 
     data_phase  <= u_seq.fetch_req & u_seq.fetch_grant;
     data_record <= u_seq.fetch_record;
@@ -329,6 +340,16 @@ module hce_seq_formal (
   end
 `endif
 
+`ifdef HCE_ASSUME_HOLD
+  // Proven by the host part: a drain after a stop ends within the hold
+  logic past_stop_hold = 1'b0;
+  always @(posedge clk) past_stop_hold <= u_seq.stop_cmd;
+  always @(*) begin
+    if (rst_n && past_valid) assume (!(u_seq.u_play.state_q == 2'd3) || u_seq.u_host.hold ||
+                                     past_stop_hold);
+  end
+`endif
+
 `ifdef HCE_PART_SLOT
   // Each commit enters a free slot and leaves it once, by its apply, its
   // completion or a drop. A slot holds a host commit or a group, a late
@@ -339,25 +360,60 @@ module hce_seq_formal (
     if (rst_n && past_valid) begin
       assert (!pend_armed || u_seq.pend_commit_q || u_seq.pend_group_q);
       assert (!(pend_armed && pend_late) || (u_seq.pend_group_q && !u_seq.pend_commit_q));
-      assert (!(pend_armed && !u_seq.pend_group_q) || (u_seq.pend_commit_q && u_seq.pend_live_q));
-      assert (!(pend_armed && u_seq.pend_group_q && !u_seq.pend_drain_q) || play_run);
-      assert (!(pend_armed && u_seq.pend_drain_q) || (u_seq.pend_group_q && u_seq.pend_live_q));
-      assert (!u_seq.u_fetch.staged_q || u_seq.u_fetch.active_q);
-      assert (host_count <= count_q);
+      assert (!(pend_armed && !u_seq.pend_group_q) ||
+              (u_seq.pend_commit_q && u_seq.u_host.host_live_q));
+      assert (!(pend_armed && u_seq.pend_group_q && !u_seq.pend_drain_q && !slot_done) || play_run);
+      assert (!(pend_armed && u_seq.pend_drain_q) || u_seq.pend_group_q);
 
-      // One request in the sequencer at a time, each stage inside the
-      // request window of the driver
-      assert (!u_seq.req_s1_q || (open_q && !u_seq.req_s2_q));
-      assert (!u_seq.req_s2_q || open_q);
-      assert (!host_req || !(open_q || u_seq.req_s1_q || u_seq.req_s2_q));
-      assert (!(u_seq.u_ram.host_wait_q || u_seq.u_ram.host_data_q) || open_q);
-      assert (!(u_seq.u_ram.host_wait_q && u_seq.u_ram.host_data_q));
-      assert (!(u_seq.req_s2_q && (u_seq.u_ram.host_wait_q || u_seq.u_ram.host_data_q)));
-      assert (!(host_ack && (u_seq.req_s1_q || u_seq.req_s2_q || u_seq.u_ram.host_wait_q)));
-      assert (!pend_load || !pend_armed);
+      // A group kept by a stop is gone before host commands are taken again
+      assert (u_seq.u_host.stop_hold_q <= 5'd15);
+      assert (!(u_seq.u_play.state_q == 2'd1 || play_run) || !u_seq.u_host.hold);
+      assert (!(pend_armed && u_seq.pend_drain_q) || u_seq.u_host.hold);
+      assert (!u_seq.u_fetch.staged_q || u_seq.u_fetch.active_q);
+      assert (!pend_load || !pend_armed || (slot_end && u_seq.commit_accept));
       assert (!slot_end || pend_armed);
-      assert (!past_end || !pend_armed);
+      assert (!past_end || !pend_armed || past_load);
       assert (!(past_armed && !pend_armed) || past_end || past_drop);
+    end
+  end
+`endif
+
+`ifdef HCE_PART_DRAIN
+  // A drain after a stop ends while host commands are still held off, and a
+  // cancel finds its commit. They depend on the fetch time and on the apply
+  // compare, so they are checked to the depth of the bounded task only.
+  logic past_stop_drain = 1'b0;
+  always @(posedge clk) past_stop_drain <= u_seq.stop_cmd;
+
+  always @(posedge clk) begin
+    if (rst_n && past_valid) begin
+      assert (!(u_seq.u_play.state_q == 2'd3) || u_seq.u_host.hold || past_stop_drain);
+      assert (!u_seq.commit_accept || u_seq.u_play.state_q != 2'd3);
+
+      // A cancel drops only a host commit still in the slot, which stays
+      // there until its apply edge
+      assert (!u_seq.cancel_drop || (pend_armed && !u_seq.pend_group_q));
+      assert (!u_seq.u_host.host_live_q || (pend_armed && !u_seq.pend_group_q) ||
+              {1'b0, pend_clock} + (CW + 1)'(APPLY_DELAY) <= {1'b0, count_clock});
+    end
+  end
+`endif
+
+`ifdef HCE_PART_HOST
+  // One write is decided per clock. The host writes only banks it owns and
+  // never meets the fetch on a bank, and no host commit is taken while a
+  // stop holds.
+
+  wire [7:0] commands = {u_seq.commit_accept, u_seq.cancel_drop, u_seq.start_cmd, u_seq.arm_cmd,
+                         u_seq.stop_cmd, u_seq.bank_arm_cmd, u_seq.stage_write, u_seq.ram_write};
+
+  always @(posedge clk) begin
+    if (rst_n && past_valid) begin
+      assert ((commands & (commands - 8'd1)) == 8'd0);
+      assert (!u_seq.ram_write || !u_seq.owned[u_seq.ram_write_bank]);
+      assert (!(u_seq.ram_write && u_seq.fetch_grant &&
+                u_seq.ram_write_bank == u_seq.fetch_bank));
+      assert (!u_seq.commit_accept || !u_seq.u_host.hold);
     end
   end
 `endif
@@ -437,7 +493,7 @@ module hce_seq_formal (
   // follows the design's.
   always @(posedge clk) begin
     if (rst_n && past_valid) begin
-      assert (ghost_shadow == past_shadow);
+      assert (ghost_shadow == u_seq.shadow_last);
       if (group_start) begin
         assert (group_overflow == !ghost_found);
         assert (group_overflow || group_last == ghost_last);

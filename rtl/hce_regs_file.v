@@ -244,8 +244,9 @@ module hce_regs_file (
   wire wr_host = host_space(wr_addr_s0[AW-1:2]);
   wire wr_output = wr_addr_s0[6];
   wire wr_strb_bad = (wr_strb_s0 != 4'hF);
-  wire wr_noise_refused = (wr_select == SEL_NOISE_LEVEL) &&
-      noise_refused(wr_data_s0[NOISE_WIDTH-1:0]);
+  wire wr_noise_refused = (wr_select == SEL_NOISE_LEVEL) && noise_refused(
+      wr_data_s0[NOISE_WIDTH-1:0]
+  );
   wire wr_local_refused = wr_strb_bad | ~wr_host & (~writable_select(wr_select) | wr_noise_refused);
   wire wr_local_prog_err = ~wr_strb_bad & ~wr_host & wr_noise_refused;
   wire wr_do = wr_valid_s0 & ~wr_host & ~wr_local_refused;
@@ -341,9 +342,9 @@ module hce_regs_file (
   end
 
   always @(posedge clk) begin
-    wp_host_q         <= {wp_host_q[2:1], wr_host & ~wr_strb_bad};
-    wp_refused_q      <= {wp_refused_q[2:1], wr_local_refused};
-    wp_prog_err_q     <= {wp_prog_err_q[2:1], wr_local_prog_err};
+    wp_host_q          <= {wp_host_q[2:1], wr_host & ~wr_strb_bad};
+    wp_refused_q       <= {wp_refused_q[2:1], wr_local_refused};
+    wp_prog_err_q      <= {wp_prog_err_q[2:1], wr_local_prog_err};
     wp_status_clr_q[1] <= wr_status_clr;
     wp_status_clr_q[2] <= wp_status_clr_q[1];
     wp_status_clr_q[3] <= wp_status_clr_q[2];
@@ -485,18 +486,15 @@ module hce_regs_file (
       SEL_TRIG_LO: rd_value_s1 = regs_trig_time[DW-1:0];
       SEL_TRIG_HI: rd_value_s1 = regs_trig_time[CW-1:DW];
       SEL_OUT_CTRL: rd_value_s1[0] = format_q[rd_output_s1];
-      SEL_ATTEN:
-      rd_value_s1[HCE_ATT_WIDTH-1:0] = att_q[rd_output_s1*HCE_ATT_WIDTH+:HCE_ATT_WIDTH];
+      SEL_ATTEN: rd_value_s1[HCE_ATT_WIDTH-1:0] = att_q[rd_output_s1*HCE_ATT_WIDTH+:HCE_ATT_WIDTH];
       SEL_NOISE_LEVEL:
       rd_value_s1[NOISE_WIDTH-1:0] = noise_level_q[rd_output_s1*NOISE_WIDTH+:NOISE_WIDTH];
       SEL_SEED0: rd_value_s1 = seed_q[rd_output_s1*SEED_WIDTH+0*DW+:DW];
       SEL_SEED1: rd_value_s1 = seed_q[rd_output_s1*SEED_WIDTH+1*DW+:DW];
       SEL_SEED2: rd_value_s1 = seed_q[rd_output_s1*SEED_WIDTH+2*DW+:DW];
       SEL_SEED3: rd_value_s1 = seed_q[rd_output_s1*SEED_WIDTH+3*DW+:DW];
-      SEL_SAT_I:
-      rd_value_s1 = comb_sat_i[rd_output_s1*HCE_SAT_COUNT_WIDTH+:HCE_SAT_COUNT_WIDTH];
-      SEL_SAT_Q:
-      rd_value_s1 = comb_sat_q[rd_output_s1*HCE_SAT_COUNT_WIDTH+:HCE_SAT_COUNT_WIDTH];
+      SEL_SAT_I: rd_value_s1 = comb_sat_i[rd_output_s1*HCE_SAT_COUNT_WIDTH+:HCE_SAT_COUNT_WIDTH];
+      SEL_SAT_Q: rd_value_s1 = comb_sat_q[rd_output_s1*HCE_SAT_COUNT_WIDTH+:HCE_SAT_COUNT_WIDTH];
       default: rd_value_s1 = {DW{1'b0}};
     endcase
   end

@@ -512,11 +512,11 @@ module hce_seq #(
   // completes with the hit, so playback state and its events change at
   // E(m + 2) together with the commit. A late group runs through the same
   // compare to its completion sample.
-  reg apply_lo_match_q;
-  reg apply_hi_match_q;
-  reg apply_hit_q;
-  reg slot_done_q;
-  reg late_q;
+  reg  apply_lo_match_q;
+  reg  apply_hi_match_q;
+  reg  apply_hit_q;
+  reg  slot_done_q;
+  reg  late_q;
 
   wire slot_hit = pend_armed_q & apply_hit_q & ~slot_kill;
   assign slot_complete = slot_hit & pend_group_q;

@@ -250,11 +250,11 @@ module hce_seq_host #(
   // Each difference is formed low half first and high half with the borrow
   // in the next clock. They run for every clock, so a read of clock k uses
   // them as a write of clock k would.
-  reg [HW:0] commit_lo_s1;
+  reg [  HW:0] commit_lo_s1;
   reg [HW-1:0] commit_hi_s1;
-  reg [HW:0] pend_lo_s1;
+  reg [  HW:0] pend_lo_s1;
   reg [HW-1:0] pend_hi_s1;
-  reg [HW:0] floor_lo_s1;
+  reg [  HW:0] floor_lo_s1;
   reg [HW-1:0] floor_hi_s1;
   reg [HW-1:0] count_hi_s1;
 
@@ -351,9 +351,9 @@ module hce_seq_host #(
   wire play_refused = play_request & ~hold & (play_active | ~owned[0]);
   wire play_busy = play_request & ~hold & ~play_refused & host_pending;
   wire play_go = ~hold & ~play_active & owned[0] & ~host_pending;
-  assign stop_cmd = play_write & data[HCE_PLAY_STOP];
+  assign stop_cmd  = play_write & data[HCE_PLAY_STOP];
   assign start_cmd = start_request & play_go;
-  assign arm_cmd = trigger_request & play_go;
+  assign arm_cmd   = trigger_request & play_go;
 
   wire [COUNT_BITS-1:0] arm_count = data[COUNT_BITS-1:0];
   wire [RECORD_BITS-1:0] arm_last = arm_count[RECORD_BITS-1:0] - 1'b1;
