@@ -379,11 +379,14 @@ before the earliest clock does not.
 Event                                  Earliest            Latest
 =====================================  ==================  =================
 LATE, BUSY or PROG_ERR of a write      E(k)                E(k)
-accepted at clock k
+accepted at clock k, BANKb_FREE of a
+stop accepted at clock k
 COMMIT, group completion (LATE,        E(floor(c/4))       E(floor(c/4))
 UNDERRUN, BANKb_FREE, PLAY_END) at
-sample c, end of playback by a stop
-or a group of more than 12 records
+sample c
+PROG_ERR and BANKb_FREE of a group of  E(m)                E(m)
+more than 12 records ending playback
+at output clock m (section 8.2)
 CLAMP of output clock m                E(m)                E(m + 10)
 SAT of a DAC word launched at E(x)     E(x - 4)            E(x + 4)
 TRIG for trigger time 4k               E(k)                E(k + 4)
