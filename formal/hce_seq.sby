@@ -35,7 +35,7 @@ cover: smtbmc bitwuzla
 
 [script]
 local: read_slang -I include -D HCE_PART_APPLY -D HCE_PART_SLOT -D HCE_PART_ORDER -D HCE_PART_STABLE -D HCE_ASSUME_TIME -D HCE_ASSUME_HOLD hce_ram_1r1w.v hce_seq_ram.v hce_seq_stage.v hce_seq_fetch.v hce_seq_play.v hce_seq_host.v hce_seq.v hce_seq_formal.sv --top hce_seq_formal
-fetch: read_slang -I include -D HCE_PART_FETCH hce_ram_1r1w.v hce_seq_ram.v hce_seq_stage.v hce_seq_fetch.v hce_seq_play.v hce_seq_host.v hce_seq.v hce_seq_formal.sv --top hce_seq_formal
+fetch: read_slang -I include -D HCE_PART_FETCH -D HCE_ASSUME_FETCH_BANK hce_ram_1r1w.v hce_seq_ram.v hce_seq_stage.v hce_seq_fetch.v hce_seq_play.v hce_seq_host.v hce_seq.v hce_seq_formal.sv --top hce_seq_formal
 time: read_slang -I include -D HCE_PART_FETCH -D HCE_PART_TIME hce_ram_1r1w.v hce_seq_ram.v hce_seq_stage.v hce_seq_fetch.v hce_seq_play.v hce_seq_host.v hce_seq.v hce_seq_formal.sv --top hce_seq_formal
 group: read_slang -I include -D HCE_PART_GROUP hce_ram_1r1w.v hce_seq_ram.v hce_seq_stage.v hce_seq_fetch.v hce_seq_play.v hce_seq_host.v hce_seq.v hce_seq_formal.sv --top hce_seq_formal
 fields: read_slang -I include -D HCE_PART_FIELDS hce_ram_1r1w.v hce_seq_ram.v hce_seq_stage.v hce_seq_fetch.v hce_seq_play.v hce_seq_host.v hce_seq.v hce_seq_formal.sv --top hce_seq_formal

@@ -350,6 +350,14 @@ module hce_seq_formal (
   end
 `endif
 
+`ifdef HCE_ASSUME_FETCH_BANK
+  // Checked to the bounded depth: no host write shares a bank with the fetch
+  always @(*) begin
+    if (rst_n && past_valid)
+      assume (!(u_seq.ram_write && u_seq.fetch_req && u_seq.ram_write_bank == u_seq.fetch_bank));
+  end
+`endif
+
 `ifdef HCE_PART_SLOT
   // Each commit enters a free slot and leaves it once, by its apply, its
   // completion or a drop. A slot holds a host commit or a group, a late
@@ -389,6 +397,9 @@ module hce_seq_formal (
     if (rst_n && past_valid) begin
       assert (!(u_seq.u_play.state_q == 2'd3) || u_seq.u_host.hold || past_stop_drain);
       assert (!u_seq.commit_accept || u_seq.u_play.state_q != 2'd3);
+
+      // The fetch never reads a bank that a host write uses
+      assert (!(u_seq.ram_write && u_seq.fetch_req && u_seq.ram_write_bank == u_seq.fetch_bank));
 
       // A cancel drops only a host commit still in the slot, which stays
       // there until its apply edge
