@@ -1,6 +1,28 @@
 // ============================================================================
-// tb_regs_pkg.sv  Reference model of the registers and host commits
+// tb_regs_pkg.sv  Register model and the shared AXI4-Lite master
 // ============================================================================
+
+interface tb_axi_if (
+    input logic clk
+);
+  logic [14:0] awaddr = '0;
+  logic        awvalid = 1'b0;
+  logic        awready;
+  logic [31:0] wdata = '0;
+  logic [ 3:0] wstrb = '0;
+  logic        wvalid = 1'b0;
+  logic        wready;
+  logic [ 1:0] bresp;
+  logic        bvalid;
+  logic        bready = 1'b1;
+  logic [14:0] araddr = '0;
+  logic        arvalid = 1'b0;
+  logic        arready;
+  logic [31:0] rdata;
+  logic [ 1:0] rresp;
+  logic        rvalid;
+  logic        rready = 1'b1;
+endinterface
 
 package tb_regs_pkg;
 
@@ -82,9 +104,6 @@ package tb_regs_pkg;
     bit [11:0]  clamp;
     bit [31:0]  count_shadow;
     int         irq_at[longint];
-    bit [10:0]  irq_hold_bits;
-    bit         irq_hold_open;
-    longint     irq_hold_end;
 
     bit         format[OUTPUTS];
     bit [15:0]  atten[OUTPUTS];
@@ -127,9 +146,6 @@ package tb_regs_pkg;
       clamp = '0;
       count_shadow = '0;
       irq_at.delete();
-      irq_hold_bits = '0;
-      irq_hold_open = 1'b0;
-      irq_hold_end = -1;
       for (int o = 0; o < OUTPUTS; o++) begin
         format[o] = 1'b0;
         atten[o] = 16'h8000;
@@ -197,7 +213,7 @@ package tb_regs_pkg;
         if (mask[b]) begin
           bit open = 1'b0;
           foreach (windows[i]) begin
-            if (windows[i].bit_index == b && windows[i].lo <= k && k <= windows[i].hi) begin
+            if (windows[i].bit_index == b && windows[i].lo <= k && k < windows[i].hi) begin
               windows[i].cleared = 1'b1;
               open = 1'b1;
             end
@@ -224,26 +240,16 @@ package tb_regs_pkg;
       end
     endfunction
 
-    // A flag raised by a write to the sequencer may reach the status register
-    // at any clock up to the write response, so until then the interrupt is
-    // undecided for it.
+    // A flag raised by a write is set in the order of the write
     function void hold_flag(int b);
-      if (flag[b] != FLAG_SET) irq_hold_bits[b] = 1'b1;
-      irq_hold_open = 1'b1;
       flag[b] = FLAG_SET;
-    endfunction
-
-    function void write_answered(longint k);
-      if (irq_hold_open) irq_hold_end = k + 2;
-      irq_hold_open = 1'b0;
     endfunction
 
     // Interrupt level implied by the state after clock k, -1 when undecided
     function void record_irq(longint k);
       int level = 0;
-      if (!irq_hold_open && k > irq_hold_end) irq_hold_bits = '0;
       for (int b = 0; b < STATUS_BITS; b++) begin
-        if (irq_en[b] && flag[b] == FLAG_SET && !irq_hold_bits[b]) level = 1;
+        if (irq_en[b] && flag[b] == FLAG_SET) level = 1;
         else if (irq_en[b] && flag[b] != FLAG_CLEAR && level == 0) level = -1;
       end
       irq_at[k] = level;
@@ -441,7 +447,7 @@ package tb_regs_pkg;
         pend_live = 1'b1;
         pend_time = t;
         pend_tag = ap.tag;
-        add_window(ST_COMMIT, m, m + 6, ap.tag);
+        add_window(ST_COMMIT, m, m, ap.tag);
         accepted_commits++;
       end
       return OKAY;
@@ -514,6 +520,138 @@ package tb_regs_pkg;
       return OKAY;
     endfunction
 
+  endclass
+
+  // --------------------------------------------------------------------------
+  // AXI4-Lite master
+  // --------------------------------------------------------------------------
+  // One transfer per call, with AW and W each delayed on their own. A reset
+  // raises the epoch, which abandons every call in flight. The response
+  // channels take random backpressure.
+  class tb_axi_master;
+    virtual tb_axi_if vif;
+    int               epoch = 0;
+    int               b_done = 0;
+    int               r_done = 0;
+    bit        [ 1:0] last_bresp;
+    bit        [ 1:0] last_rresp;
+    bit        [31:0] last_rdata;
+    int               bready_percent = 100;
+    int               rready_percent = 100;
+
+    function new(virtual tb_axi_if vif);
+      this.vif = vif;
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge vif.clk);
+        if (vif.bvalid && vif.bready) begin
+          last_bresp = vif.bresp;
+          b_done++;
+        end
+        if (vif.rvalid && vif.rready) begin
+          last_rresp = vif.rresp;
+          last_rdata = vif.rdata;
+          r_done++;
+        end
+        vif.bready <= ($urandom_range(0, 99) < bready_percent);
+        vif.rready <= ($urandom_range(0, 99) < rready_percent);
+      end
+    endtask
+
+    function void abandon();
+      epoch++;
+      vif.awvalid = 1'b0;
+      vif.wvalid  = 1'b0;
+      vif.arvalid = 1'b0;
+      b_done = 0;
+      r_done = 0;
+    endfunction
+
+    task drive_aw(int my_epoch, bit [14:0] addr, int delay);
+      repeat (delay) @(posedge vif.clk);
+      if (my_epoch != epoch) return;
+      vif.awaddr  <= addr;
+      vif.awvalid <= 1'b1;
+      @(posedge vif.clk);
+      while (!vif.awready && my_epoch == epoch) @(posedge vif.clk);
+      if (my_epoch != epoch) return;
+      vif.awvalid <= 1'b0;
+      vif.awaddr  <= 15'($urandom);
+    endtask
+
+    task drive_w(int my_epoch, bit [31:0] data, bit [3:0] strb, int delay);
+      repeat (delay) @(posedge vif.clk);
+      if (my_epoch != epoch) return;
+      vif.wdata  <= data;
+      vif.wstrb  <= strb;
+      vif.wvalid <= 1'b1;
+      @(posedge vif.clk);
+      while (!vif.wready && my_epoch == epoch) @(posedge vif.clk);
+      if (my_epoch != epoch) return;
+      vif.wvalid <= 1'b0;
+      vif.wdata  <= $urandom;
+      vif.wstrb  <= 4'($urandom);
+    endtask
+
+    // Returns 0 when a reset abandoned the write
+    task write(bit [14:0] addr, bit [31:0] data, bit [3:0] strb, int aw_delay, int w_delay,
+               output bit done);
+      int my_epoch = epoch;
+      int target = b_done + 1;
+      fork
+        drive_aw(my_epoch, addr, aw_delay);
+        drive_w(my_epoch, data, strb, w_delay);
+      join
+      while (b_done < target && my_epoch == epoch) @(posedge vif.clk);
+      done = (my_epoch == epoch);
+    endtask
+
+    task read(bit [14:0] addr, int delay, output bit done);
+      int my_epoch = epoch;
+      int target = r_done + 1;
+      done = 1'b0;
+      repeat (delay) @(posedge vif.clk);
+      if (my_epoch != epoch) return;
+      vif.araddr  <= addr;
+      vif.arvalid <= 1'b1;
+      @(posedge vif.clk);
+      while (!vif.arready && my_epoch == epoch) @(posedge vif.clk);
+      if (my_epoch != epoch) return;
+      vif.arvalid <= 1'b0;
+      vif.araddr  <= 15'($urandom);
+      while (r_done < target && my_epoch == epoch) @(posedge vif.clk);
+      done = (my_epoch == epoch);
+    endtask
+
+    // Both halves of a write, presented so that they complete at the next
+    // edge. Returns whether the slave was ready there.
+    task write_now(bit [14:0] addr, bit [31:0] data, bit [3:0] strb, output bit ready);
+      int target = b_done + 1;
+      vif.awaddr  <= addr;
+      vif.awvalid <= 1'b1;
+      vif.wdata   <= data;
+      vif.wstrb   <= strb;
+      vif.wvalid  <= 1'b1;
+      @(posedge vif.clk);
+      ready = vif.awready && vif.wready;
+      vif.awvalid <= 1'b0;
+      vif.wvalid  <= 1'b0;
+      if (!ready) return;
+      while (b_done < target) @(posedge vif.clk);
+    endtask
+
+    task read_now(bit [14:0] addr, output bit ready);
+      int target = r_done + 1;
+      vif.araddr  <= addr;
+      vif.arvalid <= 1'b1;
+      @(posedge vif.clk);
+      ready = vif.arready;
+      vif.arvalid <= 1'b0;
+      if (!ready) return;
+      while (r_done < target) @(posedge vif.clk);
+    endtask
   endclass
 
 endpackage

@@ -6,6 +6,7 @@
 
 module tb_seq;
   import tb_seq_pkg::*;
+  import tb_regs_pkg::tb_axi_master;
 
   // ==========================================================================
   // Settings
@@ -21,23 +22,8 @@ module tb_seq;
   logic rst_n = 1'b0;
   always #1.111 clk = ~clk;
 
-  logic [14:0] s_axi_awaddr = '0;
-  logic s_axi_awvalid = 1'b0;
-  logic s_axi_awready;
-  logic [31:0] s_axi_wdata = '0;
-  logic [3:0] s_axi_wstrb = '0;
-  logic s_axi_wvalid = 1'b0;
-  logic s_axi_wready;
-  logic [1:0] s_axi_bresp;
-  logic s_axi_bvalid;
-  logic s_axi_bready = 1'b1;
-  logic [14:0] s_axi_araddr = '0;
-  logic s_axi_arvalid = 1'b0;
-  logic s_axi_arready;
-  logic [31:0] s_axi_rdata;
-  logic [1:0] s_axi_rresp;
-  logic s_axi_rvalid;
-  logic s_axi_rready = 1'b1;
+  tb_axi_if axi (.clk(clk));
+  tb_axi_master master;
 
   logic trigger = 1'b0;
   logic irq;
@@ -52,21 +38,27 @@ module tb_seq;
   logic [1:0] regs_sat_clear;
 
   logic seq_ev_late;
-  logic seq_ev_busy;
   logic seq_ev_prog_err;
   logic seq_ev_underrun;
   logic seq_ev_commit;
   logic seq_ev_bank0_free;
   logic seq_ev_bank1_free;
   logic seq_ev_play_end;
-  logic host_req;
-  logic host_we;
-  logic [14:0] host_addr;
-  logic [31:0] host_wdata;
+  logic host_wr_valid;
+  logic [14:0] host_wr_addr;
+  logic [31:0] host_wr_data;
+  logic host_rd_valid;
+  logic [14:0] host_rd_addr;
   logic [63:0] host_count;
-  logic host_ack;
-  logic [31:0] host_rdata;
-  logic host_err;
+  logic host_wr_err;
+  logic host_wr_late;
+  logic host_wr_busy;
+  logic host_wr_prog_err;
+  logic [1:0] host_wr_bank_free;
+  logic [31:0] host_rd_data;
+  logic host_rd_err;
+  logic host_ram_done;
+  logic [31:0] host_ram_data;
   logic [TAPS*FIELD_WIDTH-1:0] seq_pend_fields;
   logic [TAPS-1:0] seq_pend_mask;
   logic seq_pend_valid;
@@ -76,25 +68,25 @@ module tb_seq;
   hce_regs u_regs (
       .clk              (clk),
       .rst_n            (rst_n),
-      .s_axi_awaddr     (s_axi_awaddr),
+      .s_axi_awaddr     (axi.awaddr),
       .s_axi_awprot     (3'b000),
-      .s_axi_awvalid    (s_axi_awvalid),
-      .s_axi_awready    (s_axi_awready),
-      .s_axi_wdata      (s_axi_wdata),
-      .s_axi_wstrb      (s_axi_wstrb),
-      .s_axi_wvalid     (s_axi_wvalid),
-      .s_axi_wready     (s_axi_wready),
-      .s_axi_bresp      (s_axi_bresp),
-      .s_axi_bvalid     (s_axi_bvalid),
-      .s_axi_bready     (s_axi_bready),
-      .s_axi_araddr     (s_axi_araddr),
+      .s_axi_awvalid    (axi.awvalid),
+      .s_axi_awready    (axi.awready),
+      .s_axi_wdata      (axi.wdata),
+      .s_axi_wstrb      (axi.wstrb),
+      .s_axi_wvalid     (axi.wvalid),
+      .s_axi_wready     (axi.wready),
+      .s_axi_bresp      (axi.bresp),
+      .s_axi_bvalid     (axi.bvalid),
+      .s_axi_bready     (axi.bready),
+      .s_axi_araddr     (axi.araddr),
       .s_axi_arprot     (3'b000),
-      .s_axi_arvalid    (s_axi_arvalid),
-      .s_axi_arready    (s_axi_arready),
-      .s_axi_rdata      (s_axi_rdata),
-      .s_axi_rresp      (s_axi_rresp),
-      .s_axi_rvalid     (s_axi_rvalid),
-      .s_axi_rready     (s_axi_rready),
+      .s_axi_arvalid    (axi.arvalid),
+      .s_axi_arready    (axi.arready),
+      .s_axi_rdata      (axi.rdata),
+      .s_axi_rresp      (axi.rresp),
+      .s_axi_rvalid     (axi.rvalid),
+      .s_axi_rready     (axi.rready),
       .trigger          (trigger),
       .irq              (irq),
       .regs_count       (regs_count),
@@ -111,35 +103,48 @@ module tb_seq;
       .comb_sat_i       (64'd0),
       .comb_sat_q       (64'd0),
       .seq_ev_late      (seq_ev_late),
-      .seq_ev_busy      (seq_ev_busy),
       .seq_ev_prog_err  (seq_ev_prog_err),
       .seq_ev_underrun  (seq_ev_underrun),
       .seq_ev_commit    (seq_ev_commit),
       .seq_ev_bank0_free(seq_ev_bank0_free),
       .seq_ev_bank1_free(seq_ev_bank1_free),
       .seq_ev_play_end  (seq_ev_play_end),
-      .host_req         (host_req),
-      .host_we          (host_we),
-      .host_addr        (host_addr),
-      .host_wdata       (host_wdata),
+      .host_wr_valid    (host_wr_valid),
+      .host_wr_addr     (host_wr_addr),
+      .host_wr_data     (host_wr_data),
+      .host_rd_valid    (host_rd_valid),
+      .host_rd_addr     (host_rd_addr),
       .host_count       (host_count),
-      .host_ack         (host_ack),
-      .host_rdata       (host_rdata),
-      .host_err         (host_err)
+      .host_wr_err      (host_wr_err),
+      .host_wr_late     (host_wr_late),
+      .host_wr_busy     (host_wr_busy),
+      .host_wr_prog_err (host_wr_prog_err),
+      .host_wr_bank_free(host_wr_bank_free),
+      .host_rd_data     (host_rd_data),
+      .host_rd_err      (host_rd_err),
+      .host_ram_done    (host_ram_done),
+      .host_ram_data    (host_ram_data)
   );
 
   hce_seq u_seq (
       .clk              (clk),
       .rst_n            (rst_n),
       .regs_count       (regs_count),
-      .host_req         (host_req),
-      .host_we          (host_we),
-      .host_addr        (host_addr),
-      .host_wdata       (host_wdata),
+      .host_wr_valid    (host_wr_valid),
+      .host_wr_addr     (host_wr_addr),
+      .host_wr_data     (host_wr_data),
+      .host_rd_valid    (host_rd_valid),
+      .host_rd_addr     (host_rd_addr),
       .host_count       (host_count),
-      .host_ack         (host_ack),
-      .host_rdata       (host_rdata),
-      .host_err         (host_err),
+      .host_wr_err      (host_wr_err),
+      .host_wr_late     (host_wr_late),
+      .host_wr_busy     (host_wr_busy),
+      .host_wr_prog_err (host_wr_prog_err),
+      .host_wr_bank_free(host_wr_bank_free),
+      .host_rd_data     (host_rd_data),
+      .host_rd_err      (host_rd_err),
+      .host_ram_done    (host_ram_done),
+      .host_ram_data    (host_ram_data),
       .regs_trig        (regs_trig),
       .regs_trig_time   (regs_trig_time),
       .seq_pend_fields  (seq_pend_fields),
@@ -148,7 +153,6 @@ module tb_seq;
       .seq_apply        (seq_apply),
       .seq_apply_lane   (seq_apply_lane),
       .seq_ev_late      (seq_ev_late),
-      .seq_ev_busy      (seq_ev_busy),
       .seq_ev_prog_err  (seq_ev_prog_err),
       .seq_ev_underrun  (seq_ev_underrun),
       .seq_ev_commit    (seq_ev_commit),
@@ -164,7 +168,6 @@ module tb_seq;
   seq_model model;
   longint k_now = -1;
   longint clocks = 0;
-  int epoch = 0;
 
   always @(posedge clk) begin
     clocks++;
@@ -175,32 +178,50 @@ module tb_seq;
   // ==========================================================================
   // Monitors
   // ==========================================================================
+  // The host port carries the requests of clock m in clock m, sampled at
+  // E(m + 1). The model takes clock m at E(m + 3), once a trigger start of
+  // output clock m is known, and the answers of clock m arrive in clock
+  // m + 3 for a write and m + 4 for a register read.
   typedef struct {
-    bit        we;
+    bit        wr;
+    bit [14:0] wr_addr;
+    bit [31:0] wr_data;
+    bit        rd;
+    bit [14:0] rd_addr;
+  } slot_t;
+
+  typedef struct {
+    int       resp;
+    bit [4:0] flags;
     bit [14:0] addr;
+  } write_exp_t;
+
+  typedef struct {
+    bit        check;
     bit [31:0] data;
-    longint    k;
-  } host_op_t;
+    bit [14:0] addr;
+  } read_exp_t;
 
   typedef struct {
     int     bit_index;
     longint k;
   } pulse_t;
 
-  bit trig_pending = 1'b0;
-  bit [63:0] trig_pending_time;
+  slot_t slots[longint];
+  write_exp_t write_exp[longint];
+  read_exp_t read_exp[longint];
+  read_exp_t ram_exp[$];
+  longint trig_start_k = -100;
+  bit [63:0] trig_start_time;
   longint trig_edge_k = -100;
-  host_op_t host_op;
   pulse_t seen[$];
-  bit owned_prev1[2];
-  bit owned_prev2[2];
   int expected_bresp[$];
   bit check_state = 1'b0;
-  bit [31:0] last_host_rdata;
 
   int applies_checked;
   int events_checked;
   int host_writes_checked;
+  int host_reads_checked;
   int ram_reads_checked;
   int ram_read_worst;
 
@@ -208,97 +229,111 @@ module tb_seq;
     $fatal(1, "E(%0d): %s", k_now, text);
   endfunction
 
-  // RAM writes judge ownership two or three clocks before their answer, so
-  // a bank returned in between may give either answer.
-  function automatic int ram_write(host_op_t op, bit dut_err, output bit [2:0] flags);
-    int rec = (op.addr - A_SCEN) / 64;
-    int bank = rec / BANK_RECORDS;
-    bit saved = model.owned[bank];
-    int resp;
-    if (owned_prev1[bank] != owned_prev2[bank]) model.owned[bank] = dut_err;
-    else model.owned[bank] = owned_prev1[bank];
-    resp = model.write(op.k, k_now, op.addr, op.data, flags);
-    model.owned[bank] = saved;
-    return resp;
+  function automatic void take_clock(longint m);
+    slot_t sl;
+    write_exp_t we;
+    read_exp_t re;
+    if (trig_start_k == m) model.trigger(m, trig_start_time);
+    model.clock_events(m);
+    if (!slots.exists(m)) return;
+    sl = slots[m];
+    slots.delete(m);
+    if (sl.wr) begin
+      we.addr = sl.wr_addr;
+      we.resp = model.write(m, sl.wr_addr, sl.wr_data, we.flags);
+      write_exp[m] = we;
+      expected_bresp.push_back(we.resp);
+    end
+    if (sl.rd) begin
+      re.addr  = sl.rd_addr;
+      re.check = 1'b0;
+      re.data  = '0;
+      if (sl.rd_addr >= A_SCEN) begin
+        int rec = (sl.rd_addr - A_SCEN) / 64;
+        int word = (sl.rd_addr % 64) / 4;
+        re.check = model.ram_known[rec][word];
+        re.data  = model.ram[rec][word];
+        ram_exp.push_back(re);
+      end else begin
+        if (sl.rd_addr == A_START_LO || sl.rd_addr == A_START_HI) begin
+          re.check = 1'b1;
+          re.data  = (sl.rd_addr == A_START_LO) ? model.start_time[31:0] : model.start_time[63:32];
+        end else if (sl.rd_addr == A_SEQ_STATE) begin
+          re.check = 1'b1;
+          re.data  = model.seq_state(m);
+        end
+        read_exp[m] = re;
+      end
+    end
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n === 1'b1 && model != null && k_now >= 0) begin
-      bit [2:0] flags;
-      int resp;
-      int rec;
-      int word;
-      bit [31:0] expected;
+    if (rst_n === 1'b1 && model != null && k_now >= 1) begin
+      slot_t sl;
+      longint m;
 
-      // Group completion judged two clocks after its apply edge
-      if (model.group.valid && k_now == model.completion_clock() + 5) begin
-        model.complete(model.completion_clock());
-      end
+      // Requests of the clock before this edge
+      m = longint'(host_count >> 2);
+      if (m != k_now - 1) fail($sformatf("host count %0d", host_count));
+      sl.wr = host_wr_valid;
+      sl.wr_addr = host_wr_addr;
+      sl.wr_data = host_wr_data;
+      sl.rd = host_rd_valid;
+      sl.rd_addr = host_rd_addr;
+      if (sl.wr || sl.rd) slots[m] = sl;
 
-      // Trigger pulse, taken in the clock before this edge
-      if (trig_pending) begin
-        model.trigger(k_now - 1, trig_pending_time);
-        trig_pending = 1'b0;
-      end
+      // A trigger seen at E(t) starts armed playback at output clock t + 1
       if (regs_trig === 1'b1) begin
-        trig_pending = 1'b1;
-        trig_pending_time = regs_trig_time;
         if (regs_trig_time !== 64'(4 * trig_edge_k))
           fail($sformatf("trigger time %0d for an edge at E(%0d)", regs_trig_time, trig_edge_k));
+        trig_start_k = k_now - 2;
+        trig_start_time = regs_trig_time;
       end
 
-      // Host port answers
-      if (host_ack === 1'b1) begin
-        if (host_op.we) begin
-          if (host_op.addr >= A_SCEN) resp = ram_write(host_op, host_err, flags);
-          else resp = model.write(host_op.k, k_now, host_op.addr, host_op.data, flags);
-          if (host_err !== (resp == SLVERR))
-            fail($sformatf(
-                 "write %h <- %h answered err %b, expected %0d",
-                 host_op.addr,
-                 host_op.data,
-                 host_err,
-                 resp
-                 ));
-          for (int b = 0; b < 3; b++) if (flags[b]) model.add_event(b, k_now, k_now);
-          expected_bresp.push_back(resp);
-          host_writes_checked++;
-        end else begin
-          last_host_rdata = host_rdata;
-          if (host_op.addr >= A_SCEN) begin
-            rec  = (host_op.addr - A_SCEN) / 64;
-            word = (host_op.addr % 64) / 4;
-            if (host_err !== 1'b0 ||
-                (model.ram_known[rec][word] && host_rdata !== model.ram[rec][word]))
-              fail(
-                  $sformatf(
-                  "RAM read %h gave %h, expected %h", host_op.addr, host_rdata, model.ram[rec][word]
-                  ));
-            ram_reads_checked++;
-          end else if (host_op.addr == A_START_LO || host_op.addr == A_START_HI) begin
-            expected = (host_op.addr == A_START_LO) ? model.start_time[31:0] :
-                model.start_time[63:32];
-            if (host_rdata !== expected)
-              fail($sformatf(
-                   "START read %h gave %h, expected %h", host_op.addr, host_rdata, expected));
-          end else if (host_op.addr == A_SEQ_STATE && check_state) begin
-            if (host_rdata !== model.seq_state(host_op.k))
-              fail($sformatf("SEQ_STATE %h, expected %h", host_rdata, model.seq_state(host_op.k)));
-          end
-        end
+      if (k_now >= 3) take_clock(k_now - 3);
+
+      // Write answers of clock k_now - 4
+      if (write_exp.exists(k_now - 4)) begin
+        write_exp_t we;
+        bit [4:0] flags;
+        we = write_exp[k_now-4];
+        flags = {host_wr_bank_free, host_wr_prog_err, host_wr_busy, host_wr_late};
+        write_exp.delete(k_now - 4);
+        if (host_wr_err !== (we.resp == SLVERR) || flags !== we.flags)
+          fail($sformatf(
+               "write %h answered err %b flags %b, expected %0d %b",
+               we.addr,
+               host_wr_err,
+               flags,
+               we.resp,
+               we.flags
+               ));
+        host_writes_checked++;
       end
-      if (host_req === 1'b1) begin
-        host_op.we = host_we;
-        host_op.addr = host_addr;
-        host_op.data = host_wdata;
-        host_op.k = longint'(host_count >> 2);
+
+      // Register read answers of clock k_now - 5
+      if (read_exp.exists(k_now - 5)) begin
+        read_exp_t re;
+        re = read_exp[k_now-5];
+        read_exp.delete(k_now - 5);
+        if (re.check &&
+            (host_rd_err !== 1'b0 || host_rd_data !== re.data))
+          fail($sformatf("read %h gave %h, expected %h", re.addr, host_rd_data, re.data));
+        host_reads_checked++;
+      end
+
+      if (host_ram_done === 1'b1) begin
+        read_exp_t re;
+        if (ram_exp.size() == 0) fail("RAM read answer with no read");
+        re = ram_exp.pop_front();
+        if (re.check && host_ram_data !== re.data)
+          fail($sformatf("RAM read %h gave %h, expected %h", re.addr, host_ram_data, re.data));
+        ram_reads_checked++;
       end
 
       check_apply();
       collect_pulses();
       match_events();
-      owned_prev2 = owned_prev1;
-      owned_prev1 = model.owned;
     end
   end
 
@@ -340,7 +375,6 @@ module tb_seq;
   function automatic void collect_pulses();
     logic [10:0] ev = '0;
     ev[ST_LATE] = seq_ev_late;
-    ev[ST_BUSY] = seq_ev_busy;
     ev[ST_PROG_ERR] = seq_ev_prog_err;
     ev[ST_UNDERRUN] = seq_ev_underrun;
     ev[ST_COMMIT] = seq_ev_commit;
@@ -417,21 +451,9 @@ module tb_seq;
   // ==========================================================================
   // AXI4-Lite master
   // ==========================================================================
-  int bready_percent = 100;
-  int rready_percent = 100;
-  int b_done = 0;
-  int r_done = 0;
-  bit [1:0] last_bresp;
-  bit [1:0] last_rresp;
-  bit [31:0] last_rdata;
   longint last_write_k;
   longint read_accept_k;
   bit read_is_ram;
-
-  always @(posedge clk) begin
-    s_axi_bready <= ($urandom_range(0, 99) < bready_percent);
-    s_axi_rready <= ($urandom_range(0, 99) < rready_percent);
-  end
 
   function automatic bit sequencer_address(bit [14:0] a);
     return (a >= 15'h0200 && a < 15'h0210) || (a >= 15'h0300 && a < 15'h0318) ||
@@ -445,100 +467,57 @@ module tb_seq;
   always @(posedge clk) begin
     int latency;
     if (rst_n === 1'b1 && k_now >= 0) begin
-      if (s_axi_awvalid && s_axi_awready) begin
+      if (axi.awvalid && axi.awready) begin
         aw_seen = 1'b1;
-        aw_addr_seen = s_axi_awaddr;
+        aw_addr_seen = axi.awaddr;
       end
-      if (s_axi_wvalid && s_axi_wready) w_seen = 1'b1;
+      if (axi.wvalid && axi.wready) w_seen = 1'b1;
       if (aw_seen && w_seen) begin
         last_write_k = k_now;
         aw_seen = 1'b0;
         w_seen = 1'b0;
       end
-      if (s_axi_arvalid && s_axi_arready) begin
+      if (axi.arvalid && axi.arready) begin
         read_accept_k = k_now;
-        read_is_ram   = (s_axi_araddr >= A_SCEN);
+        read_is_ram   = (axi.araddr >= A_SCEN);
       end
-      if (s_axi_bvalid && s_axi_bready) begin
-        last_bresp = s_axi_bresp;
-        b_done++;
-      end
-      if (s_axi_rvalid && s_axi_rready) begin
-        last_rresp = s_axi_rresp;
-        last_rdata = s_axi_rdata;
+      if (axi.rvalid && axi.rready) begin
         if (read_is_ram) begin
           latency = int'(k_now - read_accept_k);
           if (latency > RAM_READ_BOUND)
             fail($sformatf("RAM read answered %0d clocks after its address", latency));
           if (latency > ram_read_worst) ram_read_worst = latency;
         end
-        r_done++;
       end
     end
   end
 
-  task automatic drive_aw(int my_epoch, bit [14:0] addr, int delay);
-    repeat (delay) @(posedge clk);
-    if (my_epoch != epoch) return;
-    s_axi_awaddr  <= addr;
-    s_axi_awvalid <= 1'b1;
-    @(posedge clk);
-    while (!s_axi_awready && my_epoch == epoch) @(posedge clk);
-    if (my_epoch != epoch) return;
-    s_axi_awvalid <= 1'b0;
-  endtask
-
-  task automatic drive_w(int my_epoch, bit [31:0] data, int delay);
-    repeat (delay) @(posedge clk);
-    if (my_epoch != epoch) return;
-    s_axi_wdata  <= data;
-    s_axi_wstrb  <= 4'hF;
-    s_axi_wvalid <= 1'b1;
-    @(posedge clk);
-    while (!s_axi_wready && my_epoch == epoch) @(posedge clk);
-    if (my_epoch != epoch) return;
-    s_axi_wvalid <= 1'b0;
-  endtask
-
   // A write to the sequencer is checked against the model when its host
   // port answer arrives, and its response against that answer.
   task automatic axi_write(bit [14:0] addr, bit [31:0] data, int max_delay = 1);
-    int my_epoch = epoch;
-    int target = b_done + 1;
-    fork
-      drive_aw(my_epoch, addr, $urandom_range(0, max_delay));
-      drive_w(my_epoch, data, $urandom_range(0, max_delay));
-    join
-    while (b_done < target && my_epoch == epoch) @(posedge clk);
-    if (my_epoch != epoch) return;
+    bit done;
+    master.write(addr, data, 4'hF, $urandom_range(0, max_delay), $urandom_range(0, max_delay),
+                 done);
+    if (!done) return;
     if (sequencer_address(addr)) begin
       int resp;
       if (expected_bresp.size() == 0)
         fail($sformatf("write %h answered before the sequencer", addr));
       resp = expected_bresp.pop_front();
-      if (last_bresp != 2'(resp))
-        fail($sformatf("write %h response %0d, expected %0d", addr, last_bresp, resp));
+      if (master.last_bresp != 2'(resp))
+        fail($sformatf("write %h response %0d, expected %0d", addr, master.last_bresp, resp));
     end
   endtask
 
   task automatic axi_read(bit [14:0] addr, int max_delay = 1);
-    int my_epoch = epoch;
-    int target = r_done + 1;
-    repeat ($urandom_range(0, max_delay)) @(posedge clk);
-    if (my_epoch != epoch) return;
-    s_axi_araddr  <= addr;
-    s_axi_arvalid <= 1'b1;
-    @(posedge clk);
-    while (!s_axi_arready && my_epoch == epoch) @(posedge clk);
-    if (my_epoch != epoch) return;
-    s_axi_arvalid <= 1'b0;
-    while (r_done < target && my_epoch == epoch) @(posedge clk);
+    bit done;
+    master.read(addr, $urandom_range(0, max_delay), done);
   endtask
 
   task automatic expect_write(bit [14:0] addr, bit [31:0] data, int resp);
     axi_write(addr, data);
-    if (last_bresp != 2'(resp))
-      fail($sformatf("write %h <- %h answered %0d, test expects %0d", addr, data, last_bresp, resp
+    if (master.last_bresp != 2'(resp))
+      fail($sformatf("write %h <- %h answered %0d, test expects %0d", addr, data, master.last_bresp, resp
            ));
   endtask
 
@@ -546,7 +525,7 @@ module tb_seq;
     check_state = 1'b1;
     axi_read(A_SEQ_STATE);
     check_state = 1'b0;
-    if (last_rdata != value) fail($sformatf("SEQ_STATE %h, test expects %h", last_rdata, value));
+    if (master.last_rdata != value) fail($sformatf("SEQ_STATE %h, test expects %h", master.last_rdata, value));
   endtask
 
   task automatic wait_clocks(int n);
@@ -555,25 +534,17 @@ module tb_seq;
 
   // Writes planned at an exact acceptance clock
   task automatic write_at(longint kk, bit [14:0] addr, bit [31:0] data);
-    int target = b_done + 1;
+    bit ready;
     if (longint'(regs_count >> 2) >= kk - 1)
       fail($sformatf("write planned at E(%0d) too late", kk));
     do @(posedge clk); while (longint'(regs_count >> 2) != kk - 1);
-    s_axi_awaddr  <= addr;
-    s_axi_awvalid <= 1'b1;
-    s_axi_wdata   <= data;
-    s_axi_wstrb   <= 4'hF;
-    s_axi_wvalid  <= 1'b1;
-    @(posedge clk);
-    if (!(s_axi_awready && s_axi_wready)) fail("write channel busy");
-    s_axi_awvalid <= 1'b0;
-    s_axi_wvalid  <= 1'b0;
-    while (b_done < target) @(posedge clk);
+    master.write_now(addr, data, 4'hF, ready);
+    if (!ready) fail("write channel busy");
     if (last_write_k != kk)
       fail($sformatf("write accepted at E(%0d), planned E(%0d)", last_write_k, kk));
     if (sequencer_address(addr)) begin
       int resp = expected_bresp.pop_front();
-      if (last_bresp != 2'(resp)) fail($sformatf("write %h response %0d", addr, last_bresp));
+      if (master.last_bresp != 2'(resp)) fail($sformatf("write %h response %0d", addr, master.last_bresp));
     end
   endtask
 
@@ -582,21 +553,18 @@ module tb_seq;
   // ==========================================================================
   task automatic apply_reset(real offset);
     #(offset);
-    epoch++;
+    master.abandon();
     rst_n = 1'b0;
-    s_axi_awvalid = 1'b0;
-    s_axi_wvalid = 1'b0;
-    s_axi_arvalid = 1'b0;
     model.reset();
     seen.delete();
     expected_bresp.delete();
-    owned_prev1 = '{1'b0, 1'b0};
-    owned_prev2 = '{1'b0, 1'b0};
-    trig_pending = 1'b0;
+    slots.delete();
+    write_exp.delete();
+    read_exp.delete();
+    ram_exp.delete();
+    trig_start_k = -100;
     aw_seen = 1'b0;
     w_seen = 1'b0;
-    b_done = 0;
-    r_done = 0;
     repeat (3) @(posedge clk);
     #0.1;
     rst_n = 1'b1;
@@ -838,7 +806,7 @@ module tb_seq;
     expect_write(A_PLAY_CTRL, 32'h1, SLVERR);
     expect_write(A_PLAY_CTRL, 32'h2, SLVERR);
     axi_read(A_STAGE + 15'h0044);
-    if (last_rdata != 0) fail("staging not cleared by arming");
+    if (master.last_rdata != 0) fail("staging not cleared by arming");
     pulse_trigger();
     expect_state(32'h14);
     expect_write(A_STAGE + 15'h0044, 32'h1, SLVERR);
@@ -851,9 +819,9 @@ module tb_seq;
 
     // Write-only playback registers read zero, START is read only
     axi_read(A_PLAY_CTRL);
-    if (last_rresp != 0 || last_rdata != 0) fail("PLAY_CTRL read");
+    if (master.last_rresp != 0 || master.last_rdata != 0) fail("PLAY_CTRL read");
     axi_read(A_BANK1_ARM);
-    if (last_rresp != 0 || last_rdata != 0) fail("BANK1_ARM read");
+    if (master.last_rresp != 0 || master.last_rdata != 0) fail("BANK1_ARM read");
     expect_write(A_START_LO, 32'h1, SLVERR);
     expect_write(A_PLAY_CTRL, 32'h0, OKAY);
     $display("refusals checked");
@@ -948,7 +916,7 @@ module tb_seq;
       scenario.push_back(b);
     end
     reader_run = 1'b1;
-    rready_percent = 60;
+    master.rready_percent = 60;
     fork
       play_scenario(30);
       ram_reader();
@@ -958,7 +926,7 @@ module tb_seq;
         reader_run = 1'b0;
       end
     join
-    rready_percent = 100;
+    master.rready_percent = 100;
     $display("RAM reads during playback checked, worst %0d clocks", ram_read_worst);
   endtask
 
@@ -1002,9 +970,10 @@ module tb_seq;
     $display("next bank armed at the lead checked");
   endtask
 
-  // A stop that meets the first group still being fetched. The start waits
-  // behind a RAM read and the fetch shares its bank with host reads, which
-  // is the latest a first group can be staged.
+  // Stops in the clocks around the end of the first fetch, with scenario RAM
+  // reads right behind them. The fetch has the RAM port to itself, so it
+  // stages the first group before a stop can find it inside the lead, and a
+  // drain is counted here but not required.
   int drains_seen;
   always @(posedge clk) begin
     if (rst_n === 1'b1 && u_seq.u_play.stop_cmd && u_seq.u_play.stop_drain) drains_seen++;
@@ -1044,22 +1013,15 @@ module tb_seq;
       axi_write(A_COMMIT_LO, 32'(4 * (longint'(regs_count >> 2) + 80)), 0);
       axi_write(A_COMMIT_HI, 32'h0, 0);
       start_k = longint'(regs_count >> 2) + 6;
-      fork
-        begin
-          do @(posedge clk); while (longint'(regs_count >> 2) < start_k - 2);
-          for (int i = 0; i < reads; i++) axi_read(A_SCEN + 15'(i * 64 + 64), 0);
-        end
-      join_none
       write_at(start_k, A_PLAY_CTRL, 32'h1);
       write_at(start_k + 14 + (round % 36) / 4, A_PLAY_CTRL, 32'h4);
+      for (int i = 0; i < reads; i++) axi_read(A_SCEN + 15'(i * 64 + 64), 0);
 
-      // A host commit right after the stop meets a kept group as pending
+      // A host commit in the clocks after the stop is held off as busy
       wait_clocks(commit_gap);
       axi_write(A_COMMIT_CTRL, 32'h1, 0);
-      wait fork;
       wait_quiet();
     end
-    if (drains_seen == 0) fail("no stop met a group in its fetch");
     $display("stop during the first fetch checked, %0d drains", drains_seen);
   endtask
 
@@ -1083,6 +1045,10 @@ module tb_seq;
   // ==========================================================================
   initial begin
     model = new();
+    master = new(axi);
+    fork
+      master.run();
+    join_none
     apply_reset(0.3);
 
     test_basic();
