@@ -417,6 +417,7 @@ package hce_tb_pkg;
     int        ready_percent;
     int        response_waits;
 
+    bit        opened;
     bit        address_done;
     bit        data_done;
     bit        accepted;
@@ -444,58 +445,141 @@ package hce_tb_pkg;
     endfunction
   endclass
 
+  // Ready pattern of one response channel. Outside stress mode every
+  // response gets its own ready percentage and is taken after four waiting
+  // clocks. In stress mode the channel is held low for up to hold_max
+  // clocks at random, and is otherwise ready at ready_percent.
+  class hce_ready_pattern;
+    bit stress;
+    int ready_percent;
+    int hold_percent;
+    int hold_max;
+    int hold_left;
+
+    function new();
+      ready_percent = 70;
+      hold_percent = 2;
+      hold_max = 40;
+    endfunction
+
+    function void reset();
+      hold_left = 0;
+    endfunction
+
+    function bit next(hce_axi_item item, logic valid, bit ready);
+      if (!stress) begin
+        if (item == null)
+          return ready && ($urandom_range(1) == 1);
+        if (valid === 1'b1)
+          item.response_waits++;
+        if (item.response_waits >= 4)
+          return 1'b1;
+        return $urandom_range(99) < item.ready_percent;
+      end
+      if (hold_left > 0) begin
+        hold_left--;
+        return 1'b0;
+      end
+      if ($urandom_range(99) < hold_percent) begin
+        hold_left = $urandom_range(hold_max, 2) - 1;
+        return 1'b0;
+      end
+      return $urandom_range(99) < ready_percent;
+    endfunction
+  endclass
+
+  // Writes and reads are pipelined. AW and W of the writes run in order on
+  // their own channels, each with its own valid delay, so the address of a
+  // write may lead its data, follow it or come in the same clock. A write
+  // is accepted at the edge of its later handshake. B and R responses are
+  // matched in order. With burst set every delay is zero and both ready
+  // lines stay high, so a write and a read can be accepted on every clock.
   class hce_axi_master;
     virtual hce_duplex_if vif;
     hce_scoreboard        scoreboard;
     hce_axi_item          write_queue[$];
     hce_axi_item          read_queue[$];
-    hce_axi_item          write_item;
-    hce_axi_item          read_item;
+    hce_axi_item          writes_open[$];
+    hce_axi_item          writes_accepted[$];
+    hce_axi_item          reads_open[$];
+    hce_axi_item          reads_accepted[$];
+    hce_ready_pattern     b_pattern;
+    hce_ready_pattern     r_pattern;
     int                   wait_max;
+    int                   open_max;
+    bit                   burst;
     bit                   accepting;
     int                   idle_clocks;
     int unsigned          writes_done;
     int unsigned          reads_done;
+    int unsigned          writes_accepted_count;
+    int unsigned          reads_accepted_count;
+    longint               last_write_k;
+    longint               last_read_k;
 
     function new(virtual hce_duplex_if vif, hce_scoreboard scoreboard);
       this.vif = vif;
       this.scoreboard = scoreboard;
       wait_max = 3;
+      open_max = 1;
+      b_pattern = new();
+      r_pattern = new();
+      last_write_k = -(64'd1 << 40);
+      last_read_k = -(64'd1 << 40);
+    endfunction
+
+    // Stress mode: random valid delays up to wait_max on AW, W and AR,
+    // many writes and reads in flight, and long BREADY and RREADY holds
+    function void set_stress(bit on, int delay_max = 3, int in_flight = 16);
+      b_pattern.stress = on;
+      r_pattern.stress = on;
+      wait_max = delay_max;
+      open_max = on ? in_flight : 1;
     endfunction
 
     function void plan(hce_axi_item item);
       int choice;
-      if (item.immediate) begin
+      if (item.immediate || burst) begin
         item.address_wait = 0;
         item.data_wait = 0;
         item.ready_percent = 100;
         return;
       end
-      item.address_wait = $urandom_range(wait_max);
-      item.data_wait = $urandom_range(wait_max);
+      item.address_wait = (wait_max > 0) ? $urandom_range(wait_max) : 0;
+      item.data_wait = (wait_max > 0) ? $urandom_range(wait_max) : 0;
+      if (b_pattern.stress && $urandom_range(3) == 0) begin
+        item.address_wait = 0;
+        item.data_wait = 0;
+      end
       choice = $urandom_range(3);
       item.ready_percent = (choice == 0) ? 30 : (choice == 1) ? 70 : 100;
     endfunction
 
     function void abandon(hce_axi_item item);
-      if (item == null)
+      if (item == null || item.done)
         return;
       item.abandoned = 1;
       item.done = 1;
       scoreboard.abandoned++;
     endfunction
 
+    function void abandon_all(ref hce_axi_item items[$]);
+      foreach (items[index])
+        abandon(items[index]);
+      items.delete();
+    endfunction
+
     virtual function void reset();
-      abandon(write_item);
-      abandon(read_item);
-      write_item = null;
-      read_item = null;
-      foreach (write_queue[index])
-        abandon(write_queue[index]);
-      foreach (read_queue[index])
-        abandon(read_queue[index]);
-      write_queue.delete();
-      read_queue.delete();
+      abandon_all(writes_open);
+      abandon_all(writes_accepted);
+      abandon_all(reads_open);
+      abandon_all(reads_accepted);
+      abandon_all(write_queue);
+      abandon_all(read_queue);
+      b_pattern.reset();
+      r_pattern.reset();
+      last_write_k = -(64'd1 << 40);
+      last_read_k = -(64'd1 << 40);
       idle();
     endfunction
 
@@ -518,157 +602,203 @@ package hce_tb_pkg;
       end
     endtask
 
+    // ------------------------------------------------------------------------
     // Handshakes seen at edge k, writes before reads
+    // ------------------------------------------------------------------------
+    function hce_axi_item first_without_address();
+      foreach (writes_open[index])
+        if (!writes_open[index].address_done)
+          return writes_open[index];
+      return null;
+    endfunction
+
+    function hce_axi_item first_without_data();
+      foreach (writes_open[index])
+        if (!writes_open[index].data_done)
+          return writes_open[index];
+      return null;
+    endfunction
+
+    function void accept_write(hce_axi_item item, longint k, bit active);
+      item.accepted = 1;
+      item.accept_k = k;
+      writes_accepted_count++;
+      if (last_write_k == k)
+        scoreboard.protocol($sformatf("two writes accepted at clock %0d", k));
+      last_write_k = k;
+      if (active) begin
+        item.expected_resp = hce_model_write(k, int'(item.addr), int'(item.data),
+                                             int'(item.strb));
+        item.decided = hce_model_write_decided() != 0;
+        if (!item.decided) begin
+          scoreboard.undecided++;
+          $display("note: write 0x%08h to 0x%04h at clock %0d met a state change in its window, BRESP not compared",
+                   item.data, item.addr, k);
+        end
+      end else begin
+        scoreboard.protocol($sformatf("write to 0x%04h accepted at clock %0d before E(0)",
+                                      item.addr, k));
+      end
+    endfunction
+
+    function void write_response(hce_axi_item item, longint k, bit active);
+      item.resp = vif.cb.s_axi_bresp;
+      item.response_k = k;
+      if (active)
+        hce_model_bresp(k);
+      item.match = (int'(item.resp) == item.expected_resp) || !item.decided;
+      if (item.decided)
+        scoreboard.resp_compared++;
+      if (!item.match) begin
+        scoreboard.resp_mismatches++;
+        if (scoreboard.resp_mismatches <= HCE_PRINT_LIMIT)
+          $error("BRESP mismatch: write 0x%04h data 0x%08h strb %b accepted at clock %0d, expected %0d, seen %0d",
+                 item.addr, item.data, item.strb, item.accept_k, item.expected_resp, item.resp);
+      end
+      item.done = 1;
+      writes_done++;
+    endfunction
+
+    function void accept_read(hce_axi_item item, longint k, bit active);
+      int data;
+      int mask;
+      item.accepted = 1;
+      item.address_done = 1;
+      item.accept_k = k;
+      reads_accepted_count++;
+      if (active) begin
+        item.expected_resp = hce_model_read(k, int'(item.addr), data, mask);
+        item.expected_data = data;
+        item.expected_mask = mask;
+      end else begin
+        scoreboard.protocol($sformatf("read of 0x%04h accepted at clock %0d before E(0)",
+                                      item.addr, k));
+      end
+    endfunction
+
+    function void read_response(hce_axi_item item, longint k);
+      item.resp = vif.cb.s_axi_rresp;
+      item.rdata = vif.cb.s_axi_rdata;
+      item.response_k = k;
+      scoreboard.resp_compared++;
+      scoreboard.read_compared++;
+      item.match = 1;
+      if (int'(item.resp) != item.expected_resp) begin
+        item.match = 0;
+        scoreboard.resp_mismatches++;
+        if (scoreboard.resp_mismatches <= HCE_PRINT_LIMIT)
+          $error("RRESP mismatch: read 0x%04h accepted at clock %0d, expected %0d, seen %0d",
+                 item.addr, item.accept_k, item.expected_resp, item.resp);
+      end
+      if (((item.rdata ^ item.expected_data) & item.expected_mask) != 0) begin
+        item.match = 0;
+        scoreboard.read_mismatches++;
+        if (scoreboard.read_mismatches <= HCE_PRINT_LIMIT)
+          $error("read data mismatch: 0x%04h accepted at clock %0d, expected 0x%08h mask 0x%08h, seen 0x%08h",
+                 item.addr, item.accept_k, item.expected_data, item.expected_mask, item.rdata);
+      end
+      item.done = 1;
+      reads_done++;
+    endfunction
+
     virtual function void sample(longint k, bit active);
       hce_axi_item item;
-      int          data;
-      int          mask;
 
-      item = write_item;
-      if (item != null) begin
-        if (vif.cb.s_axi_awvalid && vif.cb.s_axi_awready && !item.address_done) begin
+      // Write address and data
+      if (vif.cb.s_axi_awvalid && vif.cb.s_axi_awready) begin
+        item = first_without_address();
+        if (item == null) begin
+          scoreboard.protocol($sformatf("AW handshake at clock %0d without a write", k));
+        end else begin
           item.address_done = 1;
           item.address_k = k;
         end
-        if (vif.cb.s_axi_wvalid && vif.cb.s_axi_wready && !item.data_done) begin
+      end
+      if (vif.cb.s_axi_wvalid && vif.cb.s_axi_wready) begin
+        item = first_without_data();
+        if (item == null) begin
+          scoreboard.protocol($sformatf("W handshake at clock %0d without a write", k));
+        end else begin
           item.data_done = 1;
           item.data_k = k;
         end
-        if (item.address_done && item.data_done && !item.accepted) begin
-          item.accepted = 1;
-          item.accept_k = k;
-          if (active) begin
-            item.expected_resp = hce_model_write(k, int'(item.addr), int'(item.data),
-                                                 int'(item.strb));
-            item.decided = hce_model_write_decided() != 0;
-            if (!item.decided) begin
-              scoreboard.undecided++;
-              $display("note: write 0x%08h to 0x%04h at clock %0d met a state change in its window, BRESP not compared",
-                       item.data, item.addr, k);
-            end
-          end else
-            scoreboard.protocol($sformatf("write to 0x%04h accepted at clock %0d before E(0)",
-                                          item.addr, k));
-        end
       end
+      while (writes_open.size() > 0 && writes_open[0].address_done && writes_open[0].data_done) begin
+        item = writes_open.pop_front();
+        accept_write(item, k, active);
+        writes_accepted.push_back(item);
+      end
+
+      // Write response
       if (vif.cb.s_axi_bvalid && vif.cb.s_axi_bready) begin
-        if (item == null || !item.accepted || item.accept_k >= k) begin
+        if (writes_accepted.size() == 0 || writes_accepted[0].accept_k >= k)
           scoreboard.protocol($sformatf("write response at clock %0d without an accepted write", k));
+        else
+          write_response(writes_accepted.pop_front(), k, active);
+      end
+
+      // Read address
+      if (vif.cb.s_axi_arvalid && vif.cb.s_axi_arready) begin
+        if (reads_open.size() == 0) begin
+          scoreboard.protocol($sformatf("AR handshake at clock %0d without a read", k));
         end else begin
-          item.resp = vif.cb.s_axi_bresp;
-          item.response_k = k;
-          if (active)
-            hce_model_bresp(k);
-          item.match = (int'(item.resp) == item.expected_resp) || !item.decided;
-          if (item.decided)
-            scoreboard.resp_compared++;
-          if (!item.match) begin
-            scoreboard.resp_mismatches++;
-            if (scoreboard.resp_mismatches <= HCE_PRINT_LIMIT)
-              $error("BRESP mismatch: write 0x%04h data 0x%08h strb %b accepted at clock %0d, expected %0d, seen %0d",
-                     item.addr, item.data, item.strb, item.accept_k, item.expected_resp, item.resp);
-          end
-          item.done = 1;
-          writes_done++;
-          write_item = null;
+          item = reads_open.pop_front();
+          if (last_read_k == k)
+            scoreboard.protocol($sformatf("two reads accepted at clock %0d", k));
+          last_read_k = k;
+          accept_read(item, k, active);
+          reads_accepted.push_back(item);
         end
       end
 
-      item = read_item;
-      if (item != null) begin
-        if (vif.cb.s_axi_arvalid && vif.cb.s_axi_arready && !item.accepted) begin
-          item.accepted = 1;
-          item.address_done = 1;
-          item.accept_k = k;
-          if (active) begin
-            item.expected_resp = hce_model_read(k, int'(item.addr), data, mask);
-            item.expected_data = data;
-            item.expected_mask = mask;
-          end else begin
-            scoreboard.protocol($sformatf("read of 0x%04h accepted at clock %0d before E(0)",
-                                          item.addr, k));
-          end
-        end
-      end
+      // Read data
       if (vif.cb.s_axi_rvalid && vif.cb.s_axi_rready) begin
-        if (item == null || !item.accepted || item.accept_k >= k) begin
+        if (reads_accepted.size() == 0 || reads_accepted[0].accept_k >= k)
           scoreboard.protocol($sformatf("read data at clock %0d without an accepted read", k));
-        end else begin
-          item.resp = vif.cb.s_axi_rresp;
-          item.rdata = vif.cb.s_axi_rdata;
-          item.response_k = k;
-          scoreboard.resp_compared++;
-          scoreboard.read_compared++;
-          item.match = 1;
-          if (int'(item.resp) != item.expected_resp) begin
-            item.match = 0;
-            scoreboard.resp_mismatches++;
-            if (scoreboard.resp_mismatches <= HCE_PRINT_LIMIT)
-              $error("RRESP mismatch: read 0x%04h accepted at clock %0d, expected %0d, seen %0d",
-                     item.addr, item.accept_k, item.expected_resp, item.resp);
-          end
-          if (((item.rdata ^ item.expected_data) & item.expected_mask) != 0) begin
-            item.match = 0;
-            scoreboard.read_mismatches++;
-            if (scoreboard.read_mismatches <= HCE_PRINT_LIMIT)
-              $error("read data mismatch: 0x%04h accepted at clock %0d, expected 0x%08h mask 0x%08h, seen 0x%08h",
-                     item.addr, item.accept_k, item.expected_data, item.expected_mask, item.rdata);
-          end
-          item.done = 1;
-          reads_done++;
-          read_item = null;
-        end
+        else
+          read_response(reads_accepted.pop_front(), k);
       end
     endfunction
 
-    // Random response backpressure, given up after four clocks of a waiting
-    // response so that a transfer has a bounded length
-    function bit ready_after_waits(hce_axi_item item, logic valid);
-      if (valid === 1'b1)
-        item.response_waits++;
-      if (item.response_waits >= 4)
-        return 1'b1;
-      return $urandom_range(99) < item.ready_percent;
+    // ------------------------------------------------------------------------
+    // Values for the next edge
+    // ------------------------------------------------------------------------
+    // A new write is opened only when the AW or the W channel has nothing
+    // left to send, so that a request pushed to the front of the queue
+    // overtakes the queued ones. Outside stress mode one write and one read
+    // are open at a time. AXI valids start at k = -1 at the
+    // earliest, so that the first handshake can complete at E(0).
+    function void open_writes(bit ready);
+      while (ready && write_queue.size() > 0 && writes_open.size() < open_max
+             && (first_without_address() == null || first_without_data() == null)) begin
+        writes_open.push_back(write_queue.pop_front());
+        writes_open[$].opened = 1;
+        plan(writes_open[$]);
+      end
     endfunction
 
-    // Values for the next edge. AXI valids start at k = -1 at the earliest,
-    // so that the first handshake can complete at E(0).
+    function bit count_down(ref int delay);
+      if (delay > 0) begin
+        delay--;
+        return 0;
+      end
+      return 1;
+    endfunction
+
     virtual function void drive(longint k, bit ready);
       hce_axi_item item;
       bit          valid;
 
-      if (write_item == null && write_queue.size() > 0 && ready) begin
-        write_item = write_queue.pop_front();
-        plan(write_item);
-      end
-      item = write_item;
-      if (item != null && !item.address_done) begin
-        if (item.address_wait > 0) begin
-          item.address_wait--;
-          valid = 0;
-        end else begin
-          valid = 1;
-        end
-      end else begin
-        valid = 0;
-      end
+      open_writes(ready);
+
+      item = first_without_address();
+      valid = (item != null) ? count_down(item.address_wait) : 0;
       vif.s_axi_awvalid <= valid;
-      if (valid)
-        vif.s_axi_awaddr <= item.addr;
-      else
-        vif.s_axi_awaddr <= 15'($urandom);
+      vif.s_axi_awaddr <= valid ? item.addr : 15'($urandom);
       vif.s_axi_awprot <= 3'($urandom);
 
-      if (item != null && !item.data_done) begin
-        if (item.data_wait > 0) begin
-          item.data_wait--;
-          valid = 0;
-        end else begin
-          valid = 1;
-        end
-      end else begin
-        valid = 0;
-      end
+      item = first_without_data();
+      valid = (item != null) ? count_down(item.data_wait) : 0;
       vif.s_axi_wvalid <= valid;
       if (valid) begin
         vif.s_axi_wdata <= item.data;
@@ -677,43 +807,39 @@ package hce_tb_pkg;
         vif.s_axi_wdata <= $urandom;
         vif.s_axi_wstrb <= 4'($urandom);
       end
-      if (item != null)
-        vif.s_axi_bready <= ready_after_waits(item, vif.cb.s_axi_bvalid);
-      else
-        vif.s_axi_bready <= ready && ($urandom_range(1) == 1);
 
-      if (read_item == null && read_queue.size() > 0 && ready) begin
-        read_item = read_queue.pop_front();
-        plan(read_item);
+      if (burst)
+        vif.s_axi_bready <= 1'b1;
+      else
+        vif.s_axi_bready <= b_pattern.next((writes_accepted.size() > 0) ? writes_accepted[0] : null,
+                                           vif.cb.s_axi_bvalid, ready);
+
+      while (ready && read_queue.size() > 0 && reads_open.size() < open_max) begin
+        reads_open.push_back(read_queue.pop_front());
+        reads_open[$].opened = 1;
+        plan(reads_open[$]);
       end
-      item = read_item;
-      if (item != null && !item.accepted) begin
-        if (item.address_wait > 0) begin
-          item.address_wait--;
-          valid = 0;
-        end else begin
-          valid = 1;
-        end
-      end else begin
-        valid = 0;
-      end
+      item = (reads_open.size() > 0) ? reads_open[0] : null;
+      valid = (item != null) ? count_down(item.address_wait) : 0;
       vif.s_axi_arvalid <= valid;
-      if (valid)
-        vif.s_axi_araddr <= item.addr;
-      else
-        vif.s_axi_araddr <= 15'($urandom);
+      vif.s_axi_araddr <= valid ? item.addr : 15'($urandom);
       vif.s_axi_arprot <= 3'($urandom);
-      if (item != null)
-        vif.s_axi_rready <= ready_after_waits(item, vif.cb.s_axi_rvalid);
-      else
-        vif.s_axi_rready <= ready && ($urandom_range(1) == 1);
 
-      if (write_item != null || read_item != null)
+      if (burst)
+        vif.s_axi_rready <= 1'b1;
+      else
+        vif.s_axi_rready <= r_pattern.next((reads_accepted.size() > 0) ? reads_accepted[0] : null,
+                                           vif.cb.s_axi_rvalid, ready);
+
+      if (busy())
         idle_clocks = 0;
       else
         idle_clocks++;
     endfunction
 
+    // ------------------------------------------------------------------------
+    // Requests
+    // ------------------------------------------------------------------------
     // Requests made while the block is in reset are abandoned at once, so
     // that the first-clock transfers lead the queues after every reset.
     function hce_axi_item push_write(bit [14:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF,
@@ -737,9 +863,36 @@ package hce_tb_pkg;
       return item;
     endfunction
 
+    // Served ahead of every queued request that is not yet on the bus
+    function hce_axi_item push_urgent(bit [14:0] addr, bit [31:0] data);
+      hce_axi_item item;
+      item = new(1, addr, data, 4'hF, 1);
+      if (accepting)
+        write_queue.push_front(item);
+      else
+        abandon(item);
+      return item;
+    endfunction
+
+    function hce_axi_item read_urgent(bit [14:0] addr);
+      hce_axi_item item;
+      item = new(0, addr, 0, 4'hF, 1);
+      if (accepting)
+        read_queue.push_front(item);
+      else
+        abandon(item);
+      return item;
+    endfunction
+
+    // Writes not yet on the bus are dropped
+    function void drop_queued();
+      abandon_all(write_queue);
+    endfunction
+
     virtual function bit busy();
-      return write_item != null || read_item != null || write_queue.size() != 0
-             || read_queue.size() != 0;
+      return write_queue.size() != 0 || read_queue.size() != 0 || writes_open.size() != 0
+             || writes_accepted.size() != 0 || reads_open.size() != 0
+             || reads_accepted.size() != 0;
     endfunction
   endclass
 
