@@ -8,10 +8,11 @@
 static struct hce_model model_storage;
 struct hce_model *hce_md = &model_storage;
 int hce_playback_built;
-int hce_bresp_tracking;
 static int model_ready;
 
-#define PRUNE_BACK      3
+/* Flags and levels are kept exact this many clocks back, which covers the
+ * interrupt lag */
+#define PRUNE_BACK      8
 #define ADC_LAG_MAX     2048
 #define NO_CLOCK        INT64_MIN
 
@@ -196,9 +197,9 @@ void hce_sync(int64_t clock)
 
     prune = clock - PRUNE_BACK;
     for (i = 0; i < HCE_STATUS_BITS; i++)
-        hce_flag_prune(&md->status[i], prune);
+        hce_flag_prune(&md->status[i], HCE_POS_EVENT(prune));
     for (i = 0; i < HCE_TAPS; i++)
-        hce_flag_prune(&md->clamp[i], prune);
+        hce_flag_prune(&md->clamp[i], HCE_POS_EVENT(prune));
     hce_level_prune(&md->pending_level, prune);
     hce_level_prune(&md->armed_level, prune);
     hce_level_prune(&md->running_level, prune);
@@ -214,37 +215,16 @@ void hce_sync(int64_t clock)
  * Flag events
  * ---------------------------------------------------------------------------- */
 
+/* Event of output clocks early to late */
 void hce_status_event(int bit, int64_t early, int64_t late, int optional)
 {
-    hce_flag_event(&hce_md->status[bit], early, late, optional);
+    hce_flag_event(&hce_md->status[bit], HCE_POS_EVENT(early), HCE_POS_EVENT(late), optional);
 }
 
-/* Refusal flags of a write are set before its B response. Without tracking
- * the response is taken to complete in the clock after acceptance. */
+/* Refusal flag of the write accepted at clock k, set at E(k) */
 void hce_write_event(int bit, int64_t clock, int optional)
 {
-    int64_t late = hce_bresp_tracking ? INT64_MAX : clock + HCE_WINDOW_WRITE;
-
-    hce_status_event(bit, clock, late, optional);
-}
-
-static void write_decide(const struct hce_level *level, int64_t clock)
-{
-    if (!hce_level_decided(level, clock))
-        hce_md->write_decided = 0;
-}
-
-static void bresp_queue(int64_t clock)
-{
-    struct hce_model *md = hce_md;
-
-    if (!hce_bresp_tracking)
-        return;
-    if (md->bresp_wait_count == HCE_CLEAR_RING) {
-        memmove(md->bresp_wait, md->bresp_wait + 1, (HCE_CLEAR_RING - 1) * sizeof md->bresp_wait[0]);
-        md->bresp_wait_count--;
-    }
-    md->bresp_wait[md->bresp_wait_count++] = clock;
+    hce_flag_event(&hce_md->status[bit], HCE_POS_WRITE(clock), HCE_POS_WRITE(clock), optional);
 }
 
 /* ----------------------------------------------------------------------------
@@ -328,10 +308,8 @@ static uint32_t sat_read(int output, int component, int64_t clock, uint32_t *mas
  * Writes
  * ---------------------------------------------------------------------------- */
 
-static int playback_active(int64_t clock)
+static int playback_active(void)
 {
-    write_decide(&hce_md->armed_level, clock);
-    write_decide(&hce_md->running_level, clock);
     return hce_md->seq.state != HCE_PLAY_IDLE;
 }
 
@@ -349,18 +327,16 @@ static int write_commit_ctrl(int64_t clock, uint32_t data)
     int t;
 
     if (data & 0x80000000u) {
-        write_decide(&md->pending_level, clock);
         if (md->pending && md->host.time >= lead) {
             md->pending = 0;
-            hce_level_set(&md->pending_level, clock, clock + HCE_WINDOW_WRITE, 0);
+            hce_level_set(&md->pending_level, clock, clock, 0);
         }
         return HCE_MODEL_OKAY;
     }
 
-    if (playback_active(clock))
+    if (playback_active())
         return refuse(HCE_ST_PROG_ERR, clock);
-    write_decide(&md->pending_level, clock);
-    if (md->pending)
+    if (md->pending || hce_seq_busy(clock))
         return refuse(HCE_ST_BUSY, clock);
     if (time < lead)
         return refuse(HCE_ST_LATE, clock);
@@ -370,7 +346,7 @@ static int write_commit_ctrl(int64_t clock, uint32_t data)
     md->host.mask = data & HCE_TAP_MASK;
     for (t = 0; t < HCE_TAPS; t++)
         md->host.record[t] = md->staging[t];
-    hce_level_set(&md->pending_level, clock, clock + HCE_WINDOW_WRITE, 1);
+    hce_level_set(&md->pending_level, clock, clock, 1);
     return HCE_MODEL_OKAY;
 }
 
@@ -380,27 +356,23 @@ static int write_play_ctrl(int64_t clock, uint32_t data)
     struct hce_sequencer *sq = &md->seq;
 
     if (data & 4u) {
-        write_decide(&md->armed_level, clock);
-        write_decide(&md->running_level, clock);
-        hce_seq_stop(clock, 0);
+        hce_seq_stop(clock);
         return HCE_MODEL_OKAY;
     }
     if (!(data & 3u))
         return HCE_MODEL_OKAY;
 
-    write_decide(&md->owned_level[0], clock);
-    if (playback_active(clock) || !sq->owned[0])
+    if (playback_active() || !sq->owned[0])
         return refuse(HCE_ST_PROG_ERR, clock);
-    write_decide(&md->pending_level, clock);
-    if (md->pending)
+    if (md->pending || hce_seq_busy(clock))
         return refuse(HCE_ST_BUSY, clock);
 
     memset(md->staging, 0, sizeof md->staging);
     if (data & 1u) {
-        hce_seq_start(clock, clock + HCE_WINDOW_WRITE, 4 * (uint64_t)clock);
+        hce_seq_start(clock, 4 * (uint64_t)clock);
     } else {
         sq->state = HCE_PLAY_ARMED;
-        hce_level_set(&md->armed_level, clock, clock + HCE_WINDOW_WRITE, 1);
+        hce_level_set(&md->armed_level, clock, clock, 1);
     }
     return HCE_MODEL_OKAY;
 }
@@ -412,7 +384,6 @@ static int write_bank_arm(int64_t clock, int bank, uint32_t data)
     uint32_t count = data & 0xFFu;
     int last;
 
-    write_decide(&md->owned_level[bank], clock);
     if (sq->owned[bank] || count == 0 || count > HCE_BANK_RECORDS)
         return refuse(HCE_ST_PROG_ERR, clock);
 
@@ -425,7 +396,7 @@ static int write_bank_arm(int64_t clock, int bank, uint32_t data)
     sq->owned[bank] = 1;
     sq->count[bank] = (int)count;
     sq->arm_clock[bank] = clock;
-    hce_level_set(&md->owned_level[bank], clock, clock + HCE_WINDOW_WRITE, 1);
+    hce_level_set(&md->owned_level[bank], clock, clock, 1);
     return HCE_MODEL_OKAY;
 }
 
@@ -485,7 +456,7 @@ static int write_register(int64_t clock, int addr, uint32_t data)
     if (addr >= REG_STAGE_BASE && addr <= REG_STAGE_END) {
         int tap = (addr - REG_STAGE_BASE) / 64;
         int word = (addr - REG_STAGE_BASE) % 64 / 4;
-        if (hce_playback_built && playback_active(clock))
+        if (hce_playback_built && playback_active())
             return refuse(HCE_ST_PROG_ERR, clock);
         md->staging[tap].word[word] = data & record_bits[word];
         return HCE_MODEL_OKAY;
@@ -495,7 +466,6 @@ static int write_register(int64_t clock, int addr, uint32_t data)
         int record = (addr - REG_SCEN_BASE) / 64;
         int word = (addr - REG_SCEN_BASE) % 64 / 4;
         int bank = record / HCE_BANK_RECORDS;
-        write_decide(&md->owned_level[bank], clock);
         if (md->seq.owned[bank])
             return refuse(HCE_ST_PROG_ERR, clock);
         md->ram[record].word[word] = data & record_bits[word];
@@ -511,13 +481,13 @@ static int write_register(int64_t clock, int addr, uint32_t data)
     case REG_STATUS:
         for (i = 0; i < HCE_STATUS_BITS; i++)
             if (data >> i & 1u)
-                hce_flag_clear(&md->status[i], clock);
+                hce_flag_clear(&md->status[i], HCE_POS_WRITE(clock));
         return HCE_MODEL_OKAY;
 
     case REG_CLAMP:
         for (i = 0; i < HCE_TAPS; i++)
             if (data >> i & 1u)
-                hce_flag_clear(&md->clamp[i], clock);
+                hce_flag_clear(&md->clamp[i], HCE_POS_WRITE(clock));
         return HCE_MODEL_OKAY;
 
     case REG_IRQ_EN:
@@ -559,7 +529,6 @@ int hce_model_write(long long k, int addr, int data, int strb)
     ensure_ready();
     hce_sync(k);
     hce_md->write_decided = 1;
-    bresp_queue(k);
 
     addr &= 0x7FFC;
     access = access_of(addr, &playback);
@@ -589,7 +558,7 @@ static uint32_t flag_bits(const struct hce_flag *flags, int count, int64_t clock
 
     *mask = 0xFFFFFFFFu;
     for (i = 0; i < count; i++) {
-        int state = hce_flag_state(&flags[i], clock);
+        int state = hce_flag_state(&flags[i], HCE_POS_READ(clock));
         if (state != HCE_NO)
             value |= 1u << i;
         if (state == HCE_MAYBE)
@@ -670,8 +639,13 @@ static uint32_t read_register(int64_t clock, int addr, uint32_t *mask)
 
     *mask = 0xFFFFFFFFu;
 
-    if (addr >= REG_STAGE_BASE && addr <= REG_STAGE_END)
+    /* The specification leaves open what a staging read returns while the
+     * sequencer fills the set during playback */
+    if (addr >= REG_STAGE_BASE && addr <= REG_STAGE_END) {
+        if (md->seq.state == HCE_PLAY_RUNNING)
+            *mask = 0;
         return md->staging[(addr - REG_STAGE_BASE) / 64].word[(addr - REG_STAGE_BASE) % 64 / 4];
+    }
 
     if (addr >= REG_SCEN_BASE && addr <= REG_SCEN_END) {
         int record = (addr - REG_SCEN_BASE) / 64;
@@ -744,7 +718,7 @@ int hce_model_read(long long k, int addr, int *data, int *mask)
 
     /* Whether the interim design flags a refused read is not defined */
     if (playback && !hce_playback_built) {
-        hce_status_event(HCE_ST_PROG_ERR, k, k + HCE_WINDOW_WRITE, 1);
+        hce_status_event(HCE_ST_PROG_ERR, k, k + 1, 1);
         return HCE_MODEL_SLVERR;
     }
 
@@ -805,8 +779,7 @@ void hce_model_trigger(long long k)
     hce_sync(k);
     hce_status_event(HCE_ST_TRIG, k, late, 0);
     hce_level_set(&md->trig_level, k, late, 4 * (uint64_t)k);
-    if (md->seq.state == HCE_PLAY_ARMED)
-        hce_seq_start(k, late, 4 * (uint64_t)k);
+    hce_seq_arm_trigger(k);
 }
 
 static uint32_t irq_enable_at(int64_t clock)
@@ -821,38 +794,33 @@ static uint32_t irq_enable_at(int64_t clock)
     return value;
 }
 
+/* The line in clock k shows the flags as a read accepted at k - 4 sees
+ * them, so a flag set or cleared by a write accepted at k - 5 shows at k,
+ * and the enable written up to k - 2 */
 int hce_model_irq(long long k)
 {
     struct hce_model *md = hce_md;
-    int high = 1, low = 1;
-    int64_t t;
+    int64_t enabled_at = k - HCE_IRQ_ENABLE_LAG;
+    uint32_t enable = enabled_at < 0 ? 0 : irq_enable_at(enabled_at);
+    int any_yes = 0, any_maybe = 0;
     int b;
 
     ensure_ready();
     hce_sync(k);
 
-    /* The line follows STATUS and IRQ_EN within two clocks */
-    for (t = k - 2; t <= k; t++) {
-        uint32_t enable = t < 0 ? 0 : irq_enable_at(t);
-        int any_yes = 0, any_maybe = 0;
-        for (b = 0; b < HCE_STATUS_BITS; b++) {
-            int state;
-            if (!(enable >> b & 1u))
-                continue;
-            state = hce_flag_state(&md->status[b], t);
-            any_yes |= state == HCE_YES;
-            any_maybe |= state == HCE_MAYBE;
-        }
-        if (!any_yes)
-            high = 0;
-        if (any_yes || any_maybe)
-            low = 0;
+    for (b = 0; b < HCE_STATUS_BITS; b++) {
+        int state;
+        if (!(enable >> b & 1u))
+            continue;
+        state = hce_flag_state(&md->status[b], HCE_POS_EVENT(k - HCE_IRQ_READ_LAG));
+        any_yes |= state == HCE_YES;
+        any_maybe |= state == HCE_MAYBE;
     }
-    if (high)
+    if (any_yes)
         return 1;
-    if (low)
-        return 0;
-    return -1;
+    if (any_maybe)
+        return -1;
+    return 0;
 }
 
 int hce_model_dac(int output, long long m,
@@ -902,34 +870,6 @@ int hce_model_latency(void)
 void hce_model_set_playback(int built)
 {
     hce_playback_built = built != 0;
-}
-
-void hce_model_set_bresp_tracking(int on)
-{
-    hce_bresp_tracking = on != 0;
-    hce_md->bresp_wait_count = 0;
-}
-
-/* The oldest write without a response gets its refusal flags bounded */
-void hce_model_bresp(long long k)
-{
-    struct hce_model *md = hce_md;
-    int64_t accepted;
-    int b, i;
-
-    ensure_ready();
-    if (!hce_bresp_tracking || md->bresp_wait_count == 0)
-        return;
-    accepted = md->bresp_wait[0];
-    memmove(md->bresp_wait, md->bresp_wait + 1, (size_t)(md->bresp_wait_count - 1) * sizeof md->bresp_wait[0]);
-    md->bresp_wait_count--;
-
-    for (b = 0; b < HCE_STATUS_BITS; b++) {
-        struct hce_flag *flag = &md->status[b];
-        for (i = 0; i < flag->count; i++)
-            if (flag->event[i].early == accepted && flag->event[i].late == INT64_MAX)
-                flag->event[i].late = k;
-    }
 }
 
 int hce_model_write_decided(void)

@@ -63,22 +63,10 @@ int hce_model_latency(void);
  * Kept across hce_model_reset. */
 void hce_model_set_playback(int built);
 
-/* With tracking on (1), the testbench reports the B handshake of every
- * write through hce_model_bresp, and LATE, BUSY and PROG_ERR of a write
- * stay undecided until its response. With tracking off (0, the default)
- * they are taken as set from the clock after acceptance. Kept across
- * hce_model_reset. */
-void hce_model_set_bresp_tracking(int on);
-
-/* B handshake at clock k of the oldest write still waiting for it. */
-void hce_model_bresp(long long k);
-
-/* 0 when the outcome of the last hce_model_write depended on a state change
- * still inside its uncertainty window (commit taking effect, group
- * completion, trigger, stop), 1 otherwise. The model takes such a change
- * at its earliest clock. */
+/* 0 when the outcome of the last hce_model_write depended on scenario RAM
+ * words not written since reset (arming a bank whose last record is
+ * unknown), 1 otherwise. */
 int hce_model_write_decided(void);
-
 #ifdef __cplusplus
 }
 #endif

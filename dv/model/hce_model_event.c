@@ -8,10 +8,11 @@
 /* ----------------------------------------------------------------------------
  * Sticky flags
  * ----------------------------------------------------------------------------
- * An event sets the flag at one clock t between early and late. A read at r
- * sees it when t <= r and no clear w has t < w <= r, so an event in the clock
- * of a clear survives it. Events whose window closed before the prune clock
- * are folded into one three-valued summary. */
+ * Times are request order positions. An event sets the flag at one position
+ * t between early and late. A read at r sees it when t <= r and no clear w
+ * has t < w <= r, so a clear takes the events of its own output clock and
+ * spares those of later ones. Events whose window closed before the prune
+ * position are folded into one three-valued summary. */
 
 static int combine(int a, int b)
 {

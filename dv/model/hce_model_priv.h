@@ -32,14 +32,24 @@
 #define HCE_TAP_MASK          0xFFFu
 
 /* Flag windows in clocks after the earliest clock */
-#define HCE_WINDOW_GROUP      6
 #define HCE_WINDOW_CLAMP      10
 #define HCE_WINDOW_SAT        4
 #define HCE_WINDOW_TRIGGER    4
-#define HCE_WINDOW_WRITE      1
-#define HCE_WINDOW_STOP       6
 #define HCE_SAT_CLEAR_DELAY   2
 #define HCE_SAT_CLEAR_SPREAD  2
+
+/* Host path timing */
+#define HCE_STOP_BUSY         15
+#define HCE_FIRST_GROUP_CHECK 16
+#define HCE_IRQ_READ_LAG      4
+#define HCE_IRQ_ENABLE_LAG    2
+
+/* Request order within clock c: the events of output clock c, then the
+ * write accepted at c, then the read accepted at c. Sticky flags keep
+ * their event and clear times in these positions. */
+#define HCE_POS_EVENT(c)      (3 * (int64_t)(c))
+#define HCE_POS_WRITE(c)      (3 * (int64_t)(c) + 1)
+#define HCE_POS_READ(c)       (3 * (int64_t)(c) + 2)
 
 /* STATUS bits */
 #define HCE_ST_LATE           0
@@ -98,6 +108,8 @@
 /* ----------------------------------------------------------------------------
  * Sticky flags and levels with uncertain set times
  * ---------------------------------------------------------------------------- */
+/* Flag events and clears are in request order positions, level
+ * transitions in clocks. */
 struct hce_event {
     int64_t early;
     int64_t late;
@@ -216,6 +228,9 @@ struct hce_sequencer {
     int              owned[2];
     int              count[2];
     int64_t          arm_clock[2];
+    int64_t          trigger_clock;
+    int64_t          error_clock;
+    int64_t          busy_until;
 };
 
 /* ----------------------------------------------------------------------------
@@ -338,13 +353,10 @@ struct hce_model {
     struct hce_sequencer seq;
 
     int                  write_decided;
-    int64_t              bresp_wait[HCE_CLEAR_RING];
-    int                  bresp_wait_count;
 };
 
 extern struct hce_model *hce_md;
 extern int               hce_playback_built;
-extern int               hce_bresp_tracking;
 
 /* ----------------------------------------------------------------------------
  * Internal calls between the model files
@@ -365,8 +377,10 @@ void     hce_tap_step(int64_t clock);
 void     hce_seq_reset(void);
 void     hce_seq_clock(int64_t clock, struct hce_commit **commit, int *count);
 void     hce_seq_after_clock(int64_t clock);
-void     hce_seq_start(int64_t clock, int64_t late, uint64_t start);
-void     hce_seq_stop(int64_t clock, int error);
+void     hce_seq_start(int64_t clock, uint64_t start);
+void     hce_seq_arm_trigger(int64_t clock);
+void     hce_seq_stop(int64_t clock);
+int      hce_seq_busy(int64_t clock);
 void     hce_status_event(int bit, int64_t early, int64_t late, int optional);
 void     hce_write_event(int bit, int64_t clock, int optional);
 

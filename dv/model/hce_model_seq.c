@@ -11,75 +11,67 @@ static struct hce_sequencer *seq(void)
 
 void hce_seq_reset(void)
 {
-    memset(&hce_md->seq, 0, sizeof hce_md->seq);
+    struct hce_sequencer *sq = seq();
+
+    memset(sq, 0, sizeof *sq);
+    sq->trigger_clock = INT64_MIN;
+    sq->error_clock = INT64_MIN;
+    sq->busy_until = INT64_MIN;
     hce_md->pending = 0;
     memset(&hce_md->host, 0, sizeof hce_md->host);
 }
 
-/* ----------------------------------------------------------------------------
- * Commits taking effect in one clock
- * ---------------------------------------------------------------------------- */
-
-static int in_clock(uint64_t sample, int64_t clock)
+/* Flags of a sequencer change sit at an event position, or at the write
+ * position of the stop that made it */
+static void flag_at(int bit, int64_t position, int optional)
 {
-    return sample / 4 == (uint64_t)clock;
+    hce_flag_event(&hce_md->status[bit], position, position, optional);
 }
 
-void hce_seq_clock(int64_t clock, struct hce_commit **commit, int *count)
+static int64_t clock_of(int64_t position)
 {
-    struct hce_group *group = &seq()->group;
-
-    *count = 0;
-
-    if (hce_md->pending && in_clock(hce_md->host.time, clock)) {
-        commit[(*count)++] = &hce_md->host;
-        hce_md->pending = 0;
-        hce_level_set(&hce_md->pending_level, clock, clock + HCE_WINDOW_GROUP, 0);
-        hce_status_event(HCE_ST_COMMIT, clock, clock + HCE_WINDOW_GROUP, 0);
-    }
-
-    if (group->valid && !group->late && in_clock(group->done, clock))
-        commit[(*count)++] = &group->commit;
+    return position / 3;
 }
 
 /* ----------------------------------------------------------------------------
  * Bank ownership and playback levels
  * ---------------------------------------------------------------------------- */
 
-static void bank_return(int bank, int64_t early, int64_t late)
+static void bank_return(int bank, int64_t position)
 {
     struct hce_sequencer *sq = seq();
+    int64_t clock = clock_of(position);
 
     if (!sq->owned[bank])
         return;
     sq->owned[bank] = 0;
-    hce_level_set(&hce_md->owned_level[bank], early, late, 0);
-    hce_level_set(&hce_md->playing_level[bank], early, late, 0);
-    hce_status_event(bank ? HCE_ST_BANK1_FREE : HCE_ST_BANK0_FREE, early, late, 0);
+    hce_level_set(&hce_md->owned_level[bank], clock, clock, 0);
+    hce_level_set(&hce_md->playing_level[bank], clock, clock, 0);
+    flag_at(bank ? HCE_ST_BANK1_FREE : HCE_ST_BANK0_FREE, position, 0);
 }
 
-static void play_end(int64_t early, int64_t late)
-{
-    bank_return(0, early, late);
-    bank_return(1, early, late);
-    seq()->state = HCE_PLAY_IDLE;
-    hce_level_set(&hce_md->running_level, early, late, 0);
-    hce_level_set(&hce_md->armed_level, early, late, 0);
-}
-
-void hce_seq_stop(int64_t clock, int error)
+static void play_end(int64_t position)
 {
     struct hce_sequencer *sq = seq();
-    struct hce_group *group = &sq->group;
+    int64_t clock = clock_of(position);
+
+    bank_return(0, position);
+    bank_return(1, position);
+    sq->state = HCE_PLAY_IDLE;
+    sq->trigger_clock = INT64_MIN;
+    sq->error_clock = INT64_MIN;
+    hce_level_set(&hce_md->running_level, clock, clock, 0);
+    hce_level_set(&hce_md->armed_level, clock, clock, 0);
+}
+
+/* A group inside the lead of the stop still takes effect. A late group
+ * whose own time is inside the lead but whose completion is not may or may
+ * not report LATE, because the rule can be read against either sample. */
+static void drain_group(int64_t clock)
+{
+    struct hce_group *group = &seq()->group;
     uint64_t lead = 4 * (uint64_t)clock + HCE_COMMIT_LEAD;
-    int64_t late = clock + HCE_WINDOW_STOP;
 
-    if (error)
-        hce_status_event(HCE_ST_PROG_ERR, clock, late, 0);
-
-    /* A group inside the lead still takes effect. A late group whose own
-     * time is inside the lead but whose completion is not may or may not
-     * report LATE, because the rule can be read against either sample. */
     if (group->valid && !group->draining) {
         group->draining = 1;
         if (group->done >= lead) {
@@ -87,23 +79,44 @@ void hce_seq_stop(int64_t clock, int error)
             group->late_optional = 1;
         }
     }
+}
 
-    play_end(clock, late);
-    bank_return(0, clock, late);
-    bank_return(1, clock, late);
+/* Stop written at clock k. Ending running playback refuses host commits,
+ * starts and arms for the next HCE_STOP_BUSY clocks. */
+void hce_seq_stop(int64_t clock)
+{
+    struct hce_sequencer *sq = seq();
+
+    if (sq->state == HCE_PLAY_RUNNING)
+        sq->busy_until = clock + HCE_STOP_BUSY;
+    drain_group(clock);
+    play_end(HCE_POS_WRITE(clock));
+}
+
+int hce_seq_busy(int64_t clock)
+{
+    return clock <= seq()->busy_until;
+}
+
+/* Group of more than 12 records, an event of output clock k */
+static void error_stop(int64_t clock)
+{
+    seq()->group.valid = 0;
+    flag_at(HCE_ST_PROG_ERR, HCE_POS_EVENT(clock), 0);
+    play_end(HCE_POS_EVENT(clock));
 }
 
 /* ----------------------------------------------------------------------------
  * Fetching the next group
  * ---------------------------------------------------------------------------- */
 
-static void load_group(int64_t clock)
+static void load_group(int64_t clock, int first)
 {
     struct hce_sequencer *sq = seq();
     struct hce_group *group = &sq->group;
     int base = sq->bank * HCE_BANK_RECORDS;
-    int first = sq->record;
-    int last = first;
+    int start = sq->record;
+    int last = start;
     uint64_t offset;
     uint32_t control;
     int r;
@@ -112,16 +125,19 @@ static void load_group(int64_t clock)
            && !(hce_md->ram[base + last].word[HCE_W_CONTROL] & HCE_C_LAST_GROUP))
         last++;
 
-    if (last - first + 1 > HCE_GROUP_MAX) {
+    if (last - start + 1 > HCE_GROUP_MAX) {
         group->valid = 0;
-        hce_seq_stop(clock, 1);
+        if (first)
+            sq->error_clock = (int64_t)(sq->start / 4) + HCE_FIRST_GROUP_CHECK;
+        else
+            error_stop(clock);
         return;
     }
 
     memset(group, 0, sizeof *group);
     group->valid = 1;
     group->bank = sq->bank;
-    for (r = first; r <= last; r++) {
+    for (r = start; r <= last; r++) {
         const struct hce_record *record = &hce_md->ram[base + r];
         int tap = (int)(record->word[HCE_W_CONTROL] >> HCE_C_TAP_SHIFT & 0xFu);
         if (tap < HCE_TAPS) {
@@ -149,58 +165,10 @@ static void load_group(int64_t clock)
 }
 
 /* ----------------------------------------------------------------------------
- * Group completion
- * ---------------------------------------------------------------------------- */
-
-void hce_seq_after_clock(int64_t clock)
-{
-    struct hce_sequencer *sq = seq();
-    struct hce_group *group = &sq->group;
-    int64_t late = clock + HCE_WINDOW_GROUP;
-    int bank, other;
-
-    if (!group->valid || !in_clock(group->done, clock))
-        return;
-
-    if (group->late)
-        hce_status_event(HCE_ST_LATE, clock, late, group->late_optional);
-    else
-        hce_status_event(HCE_ST_COMMIT, clock, late, 0);
-    group->valid = 0;
-    if (group->draining)
-        return;
-
-    bank = group->bank;
-    other = 1 - bank;
-    if (group->end_of_bank || group->last_scenario)
-        bank_return(bank, clock, late);
-
-    if (group->last_scenario) {
-        hce_status_event(HCE_ST_PLAY_END, clock, late, 0);
-        play_end(clock, late);
-        return;
-    }
-
-    if (group->end_of_bank) {
-        if (sq->owned[other] && 4 * (uint64_t)sq->arm_clock[other] + HCE_COMMIT_LEAD <= group->done) {
-            sq->bank = other;
-            sq->record = 0;
-            hce_level_set(&hce_md->playing_level[other], clock, late, 1);
-        } else {
-            hce_status_event(HCE_ST_UNDERRUN, clock, late, 0);
-            play_end(clock, late);
-            return;
-        }
-    }
-
-    load_group(clock);
-}
-
-/* ----------------------------------------------------------------------------
  * Starting playback
  * ---------------------------------------------------------------------------- */
 
-void hce_seq_start(int64_t clock, int64_t late, uint64_t start)
+void hce_seq_start(int64_t clock, uint64_t start)
 {
     struct hce_sequencer *sq = seq();
 
@@ -209,10 +177,105 @@ void hce_seq_start(int64_t clock, int64_t late, uint64_t start)
     sq->limit = start + HCE_S_MIN;
     sq->bank = 0;
     sq->record = 0;
-    hce_level_set(&hce_md->armed_level, clock, late, 0);
-    hce_level_set(&hce_md->running_level, clock, late, 1);
-    hce_level_set(&hce_md->playing_level[0], clock, late, 1);
-    hce_level_set(&hce_md->start_level, clock, late, start);
+    sq->trigger_clock = INT64_MIN;
+    sq->error_clock = INT64_MIN;
+    hce_level_set(&hce_md->armed_level, clock, clock, 0);
+    hce_level_set(&hce_md->running_level, clock, clock, 1);
+    hce_level_set(&hce_md->playing_level[0], clock, clock, 1);
+    hce_level_set(&hce_md->start_level, clock, clock, start);
 
-    load_group(clock);
+    load_group(clock, 1);
+}
+
+/* Trigger seen at clock k while armed: playback starts as an event of
+ * output clock k + 1 with S0 = 4k */
+void hce_seq_arm_trigger(int64_t clock)
+{
+    struct hce_sequencer *sq = seq();
+
+    if (sq->state == HCE_PLAY_ARMED && sq->trigger_clock == INT64_MIN)
+        sq->trigger_clock = clock + 1;
+}
+
+/* ----------------------------------------------------------------------------
+ * Events of one output clock, ahead of the taps
+ * ---------------------------------------------------------------------------- */
+
+static int in_clock(uint64_t sample, int64_t clock)
+{
+    return sample / 4 == (uint64_t)clock;
+}
+
+void hce_seq_clock(int64_t clock, struct hce_commit **commit, int *count)
+{
+    struct hce_sequencer *sq = seq();
+    struct hce_group *group = &sq->group;
+
+    *count = 0;
+
+    if (sq->state == HCE_PLAY_ARMED && sq->trigger_clock == clock)
+        hce_seq_start(clock, 4 * (uint64_t)(clock - 1));
+
+    if (hce_md->pending && in_clock(hce_md->host.time, clock)) {
+        commit[(*count)++] = &hce_md->host;
+        hce_md->pending = 0;
+        hce_level_set(&hce_md->pending_level, clock, clock, 0);
+        flag_at(HCE_ST_COMMIT, HCE_POS_EVENT(clock), 0);
+    }
+
+    if (group->valid && !group->late && in_clock(group->done, clock))
+        commit[(*count)++] = &group->commit;
+}
+
+/* ----------------------------------------------------------------------------
+ * Group completion and the first-group check, after the taps
+ * ---------------------------------------------------------------------------- */
+
+void hce_seq_after_clock(int64_t clock)
+{
+    struct hce_sequencer *sq = seq();
+    struct hce_group *group = &sq->group;
+    int64_t position = HCE_POS_EVENT(clock);
+    int bank, other;
+
+    if (sq->state == HCE_PLAY_RUNNING && sq->error_clock == clock) {
+        error_stop(clock);
+        return;
+    }
+
+    if (!group->valid || !in_clock(group->done, clock))
+        return;
+
+    if (group->late)
+        flag_at(HCE_ST_LATE, position, group->late_optional);
+    else
+        flag_at(HCE_ST_COMMIT, position, 0);
+    group->valid = 0;
+    if (group->draining)
+        return;
+
+    bank = group->bank;
+    other = 1 - bank;
+    if (group->end_of_bank || group->last_scenario)
+        bank_return(bank, position);
+
+    if (group->last_scenario) {
+        flag_at(HCE_ST_PLAY_END, position, 0);
+        play_end(position);
+        return;
+    }
+
+    if (group->end_of_bank) {
+        if (sq->owned[other] && 4 * (uint64_t)sq->arm_clock[other] + HCE_COMMIT_LEAD <= group->done) {
+            sq->bank = other;
+            sq->record = 0;
+            hce_level_set(&hce_md->playing_level[other], clock, clock, 1);
+        } else {
+            flag_at(HCE_ST_UNDERRUN, position, 0);
+            play_end(position);
+            return;
+        }
+    }
+
+    load_group(clock, 0);
 }

@@ -188,7 +188,7 @@ void hce_tap_step(int64_t clock)
 
         if (clamp || clamp_maybe) {
             int64_t late = clock + HCE_WINDOW_CLAMP;
-            hce_flag_event(&hce_md->clamp[t], clock, late, !clamp);
+            hce_flag_event(&hce_md->clamp[t], HCE_POS_EVENT(clock), HCE_POS_EVENT(late), !clamp);
             hce_status_event(HCE_ST_CLAMP, clock, late, !clamp);
         }
     }

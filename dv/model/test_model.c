@@ -412,33 +412,42 @@ static void test_flag_rules(void)
     memset(&flag, 0, sizeof flag);
     hce_flag_init(&flag);
 
-    hce_flag_event(&flag, 10, 10, 0);
-    CHECK(hce_flag_state(&flag, 9) == HCE_NO, "before the event");
-    CHECK(hce_flag_state(&flag, 10) == HCE_YES, "at the event");
-    hce_flag_clear(&flag, 10);
-    CHECK(hce_flag_state(&flag, 11) == HCE_YES, "event in the clock of the clear survives");
-    hce_flag_clear(&flag, 11);
-    CHECK(hce_flag_state(&flag, 11) == HCE_NO, "clear one clock later");
+    /* Exact events against clears in request order */
+    hce_flag_event(&flag, HCE_POS_EVENT(10), HCE_POS_EVENT(10), 0);
+    CHECK(hce_flag_state(&flag, HCE_POS_READ(9)) == HCE_NO, "before the event");
+    CHECK(hce_flag_state(&flag, HCE_POS_READ(10)) == HCE_YES, "read in the clock of the event");
+    hce_flag_clear(&flag, HCE_POS_WRITE(10));
+    CHECK(hce_flag_state(&flag, HCE_POS_READ(10)) == HCE_NO,
+          "a clear takes the event of its own output clock");
+    hce_flag_event(&flag, HCE_POS_WRITE(12), HCE_POS_WRITE(12), 0);
+    CHECK(hce_flag_state(&flag, HCE_POS_READ(12)) == HCE_YES, "refusal seen in its own clock");
+    hce_flag_event(&flag, HCE_POS_EVENT(14), HCE_POS_EVENT(14), 0);
+    hce_flag_clear(&flag, HCE_POS_WRITE(13));
+    CHECK(hce_flag_state(&flag, HCE_POS_READ(13)) == HCE_NO, "refusal of an earlier write cleared");
+    CHECK(hce_flag_state(&flag, HCE_POS_READ(14)) == HCE_YES, "event of a later clock survives");
+    hce_flag_clear(&flag, HCE_POS_WRITE(15));
+    CHECK(hce_flag_state(&flag, HCE_POS_READ(15)) == HCE_NO, "cleared again");
 
-    hce_flag_event(&flag, 20, 26, 0);
-    CHECK(hce_flag_state(&flag, 19) == HCE_NO, "before earliest");
-    CHECK(hce_flag_state(&flag, 23) == HCE_MAYBE, "inside the window");
-    CHECK(hce_flag_state(&flag, 26) == HCE_YES, "at latest");
-    hce_flag_clear(&flag, 24);
-    CHECK(hce_flag_state(&flag, 30) == HCE_MAYBE, "clear inside the window");
-    hce_flag_prune(&flag, 28);
-    CHECK(hce_flag_state(&flag, 30) == HCE_MAYBE, "clear inside the window, pruned");
-    hce_flag_clear(&flag, 30);
-    CHECK(hce_flag_state(&flag, 30) == HCE_NO, "clear after the window");
-    hce_flag_prune(&flag, 40);
-    CHECK(hce_flag_state(&flag, 40) == HCE_NO, "pruned and cleared");
+    /* Events with a window */
+    hce_flag_event(&flag, HCE_POS_EVENT(20), HCE_POS_EVENT(26), 0);
+    CHECK(hce_flag_state(&flag, HCE_POS_READ(19)) == HCE_NO, "before earliest");
+    CHECK(hce_flag_state(&flag, HCE_POS_READ(23)) == HCE_MAYBE, "inside the window");
+    CHECK(hce_flag_state(&flag, HCE_POS_READ(26)) == HCE_YES, "at latest");
+    hce_flag_clear(&flag, HCE_POS_WRITE(24));
+    CHECK(hce_flag_state(&flag, HCE_POS_READ(30)) == HCE_MAYBE, "clear inside the window");
+    hce_flag_prune(&flag, HCE_POS_EVENT(28));
+    CHECK(hce_flag_state(&flag, HCE_POS_READ(30)) == HCE_MAYBE, "clear inside the window, pruned");
+    hce_flag_clear(&flag, HCE_POS_WRITE(30));
+    CHECK(hce_flag_state(&flag, HCE_POS_READ(30)) == HCE_NO, "clear after the window");
+    hce_flag_prune(&flag, HCE_POS_EVENT(40));
+    CHECK(hce_flag_state(&flag, HCE_POS_READ(40)) == HCE_NO, "pruned and cleared");
 
-    hce_flag_event(&flag, 50, 52, 1);
-    CHECK(hce_flag_state(&flag, 60) == HCE_MAYBE, "optional event");
-    hce_flag_prune(&flag, 58);
-    CHECK(hce_flag_state(&flag, 60) == HCE_MAYBE, "optional event, pruned");
-    hce_flag_clear(&flag, 61);
-    CHECK(hce_flag_state(&flag, 61) == HCE_NO, "optional event cleared");
+    hce_flag_event(&flag, HCE_POS_EVENT(50), HCE_POS_EVENT(52), 1);
+    CHECK(hce_flag_state(&flag, HCE_POS_READ(60)) == HCE_MAYBE, "optional event");
+    hce_flag_prune(&flag, HCE_POS_EVENT(58));
+    CHECK(hce_flag_state(&flag, HCE_POS_READ(60)) == HCE_MAYBE, "optional event, pruned");
+    hce_flag_clear(&flag, HCE_POS_WRITE(61));
+    CHECK(hce_flag_state(&flag, HCE_POS_READ(61)) == HCE_NO, "optional event cleared");
     hce_flag_free(&flag);
 }
 
@@ -659,11 +668,11 @@ static void test_disabled(void)
 
     /* Enable tap 4 only, then disable it again at a later lane */
     r = tap_record(LD_ENABLE | ENABLE, 0, 0, 0);
-    run_to(clk + HCE_WINDOW_GROUP + 20);
+    run_to(clk + 20);
     stage(4, &r);
     time = next_ctrl_lead() + 1;
     CHECK(commit(time, 1u << 4) == OKAY, "enable");
-    run_to((int64_t)time / 4 + HCE_WINDOW_GROUP);
+    run_to((int64_t)time / 4);
     r = tap_record(LD_ENABLE, 0, 0, 0);
     stage(4, &r);
     off = next_ctrl_lead() + 2;
@@ -714,13 +723,12 @@ static void test_commit_rules(void)
     CHECK(commit(time + 400, 2) == SLVERR, "second commit refused");
     CHECK(rd_bit(A_STATUS, HCE_ST_BUSY) == 1, "BUSY set");
 
-    /* COMMIT flag window around the commit clock */
+    /* COMMIT and the end of pending at the commit clock exactly */
     commit_clock = (int64_t)time / 4;
     run_to(commit_clock - 2);
-    CHECK(rd_bit(A_STATUS, HCE_ST_COMMIT) == 0, "COMMIT clear before the commit clock");
-    CHECK(rd_bit(A_STATUS, HCE_ST_COMMIT) == -1, "COMMIT undecided at the commit clock");
-    run_to(commit_clock + HCE_WINDOW_GROUP - 1);
-    CHECK(rd_bit(A_STATUS, HCE_ST_COMMIT) == 1, "COMMIT set by the latest clock");
+    CHECK(rd_bit(A_SEQ_STATE, 0) == 1, "pending in the clock before");
+    CHECK(rd_bit(A_STATUS, HCE_ST_COMMIT) == 1 && clk == commit_clock,
+          "COMMIT seen by a read at the commit clock");
     CHECK(rd_bit(A_SEQ_STATE, 0) == 0, "no longer pending");
     run_out((int64_t)time + 100);
     CHECK(near16(cap_i[0][time], x_sample(0, (int64_t)time - 3, 0)) && cap_i[0][time - 1] == 0,
@@ -1211,11 +1219,11 @@ static void test_trigger_irq(void)
     run_to(120);
     k = clk;
     hce_model_trigger(k);
-    irq_early = hce_model_irq(k - 1);
-    irq_mid = hce_model_irq(k + 1);
+    irq_early = hce_model_irq(k + HCE_IRQ_READ_LAG - 1);
     run_to(k + 1);
     CHECK(rd(A_TRIG_LO, &data, &mask) == OKAY && mask != 0xFFFFFFFFu, "TRIG_LO undecided in the window");
-    run_to(k + HCE_WINDOW_TRIGGER + 2);
+    irq_mid = hce_model_irq(k + HCE_IRQ_READ_LAG + 1);
+    run_to(k + HCE_WINDOW_TRIGGER + HCE_IRQ_READ_LAG);
     irq_late = hce_model_irq(clk);
     CHECK(irq_early == 0, "irq low before the trigger");
     CHECK(irq_mid == -1, "irq either inside the window");
@@ -1224,12 +1232,14 @@ static void test_trigger_irq(void)
     CHECK(rd_value(A_TRIG_HI) == 0, "TRIG_HI");
     CHECK(rd_bit(A_STATUS, HCE_ST_TRIG) == 1, "TRIG flag");
 
+    /* A clear at k shows on the line at k + 5 */
     CHECK(wr(A_STATUS, 1u << HCE_ST_TRIG) == OKAY, "clear TRIG");
     k = clk;
-    CHECK(hce_model_irq(k) == -1, "irq follows the clear within two clocks");
-    run_to(k + 2);
-    CHECK(hce_model_irq(k + 2) == 0, "irq low two clocks after the clear");
+    run_to(k + 5);
+    CHECK(hce_model_irq(k + 4) == 1, "irq high four clocks after the clear");
+    CHECK(hce_model_irq(k + 5) == 0, "irq low five clocks after the clear");
 
+    /* IRQ_EN acts two clocks after its write */
     CHECK(wr(A_IRQ_EN, 0) == OKAY, "disable");
     run_to(clk + 1);
     hce_model_trigger(clk);
@@ -1238,7 +1248,8 @@ static void test_trigger_irq(void)
     CHECK(wr(A_IRQ_EN, 1u << HCE_ST_TRIG) == OKAY, "enable with the flag set");
     k = clk;
     run_to(k + 2);
-    CHECK(hce_model_irq(k + 2) == 1, "irq after IRQ_EN set");
+    CHECK(hce_model_irq(k + 1) == 0, "irq low one clock after IRQ_EN set");
+    CHECK(hce_model_irq(k + 2) == 1, "irq two clocks after IRQ_EN set");
 }
 
 /* ----------------------------------------------------------------------------
@@ -1397,7 +1408,7 @@ static void test_playback(void)
     g1 = s0 + 256;
     g2 = s0 + 512;
     run_out(g2 + 300);
-    run_to(g2 / 4 + HCE_WINDOW_GROUP + 1);
+    run_to(g2 / 4 + 1);
     for (s = g1 - 20; s < g2 + 300; s++) {
         int32_t expect = s < g1 ? 0 : 16 * x_sample(0, s - (s < g2 ? 10 : 20), 0);
         if (abs(cap_i[0][s] - expect) > 1)
@@ -1438,8 +1449,7 @@ static void test_playback_late(void)
 
     run_to((s0 + 128) / 4 - 2);
     CHECK(rd_bit(A_STATUS, HCE_ST_LATE) == 0, "no LATE before the limit");
-    run_to((s0 + 128) / 4 + HCE_WINDOW_GROUP);
-    CHECK(rd_bit(A_STATUS, HCE_ST_LATE) == 1, "LATE at the limit");
+    CHECK(rd_bit(A_STATUS, HCE_ST_LATE) == 1 && clk == (s0 + 128) / 4, "LATE at the limit");
     run_out(s0 + 600);
     run_to(clk + 20);
     for (s = s0; s < s0 + 600; s++) {
@@ -1456,7 +1466,7 @@ static void test_playback_late(void)
 static void test_playback_banks(void)
 {
     struct rec r;
-    int64_t s0, s;
+    int64_t s0, s, k;
     int i, bad = 0;
 
     test_name = "playback banks";
@@ -1489,10 +1499,16 @@ static void test_playback_banks(void)
     }
     CHECK(wr(A_BANK0_ARM, 13) == OKAY, "arm 13 records");
     CHECK(wr(A_PLAY_CTRL, 1) == OKAY, "start");
-    run_to(clk + HCE_WINDOW_STOP + 1);
-    CHECK(rd_bit(A_STATUS, HCE_ST_PROG_ERR) == 1, "PROG_ERR for the long group");
+    k = clk;
+    CHECK(rd_bit(A_SEQ_STATE, 2) == 1, "running");
+    run_to(k + HCE_FIRST_GROUP_CHECK - 2);
+    CHECK(rd_bit(A_STATUS, HCE_ST_PROG_ERR) == 0, "no PROG_ERR before the first-group check");
+    CHECK(rd_bit(A_STATUS, HCE_ST_PROG_ERR) == 1 && clk == k + HCE_FIRST_GROUP_CHECK,
+          "PROG_ERR for the long group at S0 / 4 + 16");
     CHECK(rd_bit(A_STATUS, HCE_ST_BANK0_FREE) == 1, "bank 0 returned");
     CHECK(rd_bit(A_SEQ_STATE, 2) == 0, "stopped");
+    CHECK(commit(next_ctrl_lead() + 400, 0) == OKAY, "no busy window after an error end");
+    CHECK(wr(A_COMMIT_CTRL, 0x80000000u) == OKAY, "cancel");
 
     /* Stop drops a group outside the lead and frees both banks */
     CHECK(wr(A_STATUS, 0x7FF) == OKAY, "clear");
@@ -1503,6 +1519,17 @@ static void test_playback_banks(void)
     s0 = 4 * clk;
     run_to(clk + 10);
     CHECK(wr(A_PLAY_CTRL, 4) == OKAY, "stop");
+    k = clk;
+    CHECK(rd_bit(A_STATUS, HCE_ST_BANK0_FREE) == 1 && rd_bit(A_SEQ_STATE, 2) == 0,
+          "stopped and bank 0 free in the next clock");
+    CHECK(wr(A_COMMIT_LO, (uint32_t)(4 * (k + 100))) == OKAY && wr(A_COMMIT_HI, 0) == OKAY,
+          "commit time");
+    run_to(k + HCE_STOP_BUSY - 1);
+    CHECK(wr(A_COMMIT_CTRL, 1) == SLVERR && rd_bit(A_STATUS, HCE_ST_BUSY) == 1,
+          "commit 15 clocks after a stop is busy");
+    CHECK(wr(A_COMMIT_CTRL, 1) == OKAY, "commit 16 clocks after a stop");
+    CHECK(wr(A_COMMIT_CTRL, 0x80000000u) == OKAY && rd_bit(A_SEQ_STATE, 0) == 0, "cancelled");
+    CHECK(wr(A_STATUS, 1u << HCE_ST_BUSY) == OKAY, "clear BUSY");
     run_out(s0 + 2100);
     run_to(clk + 10);
     CHECK(near16(cap_i[0][s0 + 2050], x_sample(0, s0 + 2050 - 7, 0)), "dropped group not applied");
@@ -1516,47 +1543,70 @@ static void test_playback_banks(void)
     run_to(clk + 50);
     hce_model_trigger(clk);
     s0 = 4 * clk;
-    run_to(clk + HCE_WINDOW_TRIGGER + 1);
+    CHECK(rd_bit(A_SEQ_STATE, 2) == 1, "running in the clock after the trigger");
     CHECK(rd_value(A_START_LO) == (uint32_t)s0, "S0 is the trigger time");
-    CHECK(rd_bit(A_SEQ_STATE, 2) == 1, "running after the trigger");
+    CHECK(wr(A_PLAY_CTRL, 4) == OKAY, "stop of running playback");
+    CHECK(wr(A_BANK0_ARM, 1) == OKAY && wr(A_PLAY_CTRL, 2) == SLVERR
+          && rd_bit(A_STATUS, HCE_ST_BUSY) == 1, "arm for trigger busy after the stop");
+    run_to(clk + HCE_STOP_BUSY);
+    CHECK(wr(A_PLAY_CTRL, 2) == OKAY, "armed again");
+    run_to(clk + 20);
+    CHECK(wr(A_PLAY_CTRL, 4) == OKAY, "stop of armed playback");
+    CHECK(wr(A_BANK0_ARM, 1) == OKAY && wr(A_PLAY_CTRL, 2) == OKAY,
+          "no busy window after disarming");
+    run_to(clk + 30);
+    hce_model_trigger(clk);
+    s0 = 4 * clk;
+    run_to(clk + 5);
     run_out(s0 + 2100);
     CHECK(near16(cap_i[0][s0 + 2050], x_sample(0, s0 + 2050 - 30, 0)), "group at S0 + offset");
     CHECK(near16(cap_i[0][s0 + 1990], x_sample(0, s0 + 1990 - 7, 0)), "old delay before");
 }
 
 /* ----------------------------------------------------------------------------
- * Write response tracking and undecided write outcomes
+ * Request order: events of a clock, then its write, then its read
  * ---------------------------------------------------------------------------- */
-static void test_responses(void)
+static void test_request_order(void)
 {
     uint64_t time;
     int64_t k, commit_clock;
 
-    test_name = "responses";
+    test_name = "request order";
     start(HCE_MODEL_DUPLEX);
-    hce_model_set_bresp_tracking(1);
     run_to(10);
+    CHECK(wr(A_IRQ_EN, (1u << HCE_ST_LATE) | (1u << HCE_ST_COMMIT)) == OKAY, "IRQ_EN");
 
+    /* Refusal flag seen at once, on the line five clocks later */
     CHECK(commit(0, 1) == SLVERR, "late commit");
     k = clk;
-    hce_model_bresp(k - 1);
-    hce_model_bresp(k - 1);
-    CHECK(rd_bit(A_STATUS, HCE_ST_LATE) == -1, "LATE undecided before the response");
-    run_to(k + 3);
-    hce_model_bresp(k + 3);
-    CHECK(rd_bit(A_STATUS, HCE_ST_LATE) == 1, "LATE decided after the response");
-    hce_model_bresp(clk);
-    hce_model_set_bresp_tracking(0);
+    CHECK(rd_bit(A_STATUS, HCE_ST_LATE) == 1, "LATE seen by the next read");
+    run_to(k + 5);
+    CHECK(hce_model_irq(k + 4) == 0 && hce_model_irq(k + 5) == 1, "irq five clocks after the write");
+    CHECK(wr(A_STATUS, 1u << HCE_ST_LATE) == OKAY, "clear");
 
-    /* A second commit while the first is taking effect */
-    time = next_ctrl_lead();
+    /* A commit is pending up to the clock before its commit clock */
+    time = next_ctrl_lead() + 40;
     CHECK(commit(time, 0) == OKAY && hce_model_write_decided(), "first commit");
     commit_clock = (int64_t)time / 4;
-    run_to(commit_clock - 6);
-    CHECK(commit(next_ctrl_lead(), 0) == SLVERR && hce_model_write_decided(), "busy before the commit clock");
-    run_to(commit_clock - 1);
-    CHECK(commit(next_ctrl_lead(), 0) == OKAY && !hce_model_write_decided(),
-          "inside the window the model takes the commit as done");
+    run_to(commit_clock - 4);
+    CHECK(commit(next_ctrl_lead(), 0) == SLVERR && clk == commit_clock - 1 && hce_model_write_decided(),
+          "busy in the clock before the commit clock");
+    CHECK(wr(A_STATUS, 0x7FF) == OKAY && clk == commit_clock, "clear at the commit clock");
+    CHECK(rd_bit(A_STATUS, HCE_ST_COMMIT) == 0, "the clear takes the COMMIT of its own clock");
+    run_to(commit_clock + 5);
+    CHECK(hce_model_irq(commit_clock + 3) == 0, "no irq for the commit cleared in its clock");
+    run_to(commit_clock + 20);
+
+    /* A commit accepted at the commit clock of the one before is not busy */
+    time = next_ctrl_lead() + 40;
+    CHECK(commit(time, 0) == OKAY, "second commit");
+    commit_clock = (int64_t)time / 4;
+    run_to(commit_clock - 3);
+    CHECK(commit(next_ctrl_lead(), 0) == OKAY && clk == commit_clock && hce_model_write_decided(),
+          "commit accepted at the commit clock of the one before");
+    CHECK(rd_bit(A_STATUS, HCE_ST_COMMIT) == 1 && rd_bit(A_STATUS, HCE_ST_BUSY) == 0, "COMMIT, no BUSY");
+    CHECK(hce_model_irq(commit_clock + 4) == 1 && hce_model_irq(commit_clock + 3) == 0,
+          "event first seen at the commit clock shows four clocks later");
 }
 
 /* ----------------------------------------------------------------------------
@@ -2110,7 +2160,7 @@ int main(void)
     test_playback();
     test_playback_late();
     test_playback_banks();
-    test_responses();
+    test_request_order();
     test_long_run();
     test_noise_arithmetic();
     test_noise_start();

@@ -33,8 +33,6 @@ package hce_tb_pkg;
                                              output int q0, output int q1, output int q2, output int q3);
   import "DPI-C" function int  hce_model_irq(input longint k);
   import "DPI-C" function int  hce_model_latency();
-  import "DPI-C" function void hce_model_set_bresp_tracking(input int on);
-  import "DPI-C" function void hce_model_bresp(input longint k);
   import "DPI-C" function int  hce_model_write_decided();
 
   // Scenario RAM and playback are built. A test can still select the
@@ -42,6 +40,10 @@ package hce_tb_pkg;
   localparam int  HCE_PLAYBACK_BUILT = 1;
 
   localparam int  HCE_PRINT_LIMIT  = 10;
+
+  // BVALID of a write accepted at clock k rises at E(k + 4) at the earliest,
+  // so its handshake is seen at E(k + 5) or later
+  localparam int  HCE_B_LATENCY_MIN = 5;
   localparam real HCE_TOLERANCE    = 0.01;
 
   typedef struct {
@@ -448,8 +450,10 @@ package hce_tb_pkg;
   // Ready pattern of one response channel. Outside stress mode every
   // response gets its own ready percentage and is taken after four waiting
   // clocks. In stress mode the channel is held low for up to hold_max
-  // clocks at random, and is otherwise ready at ready_percent.
+  // clocks at random, and is otherwise ready at ready_percent. A test can
+  // hold the line low with held.
   class hce_ready_pattern;
+    bit held;
     bit stress;
     int ready_percent;
     int hold_percent;
@@ -516,6 +520,7 @@ package hce_tb_pkg;
     int unsigned          reads_accepted_count;
     longint               last_write_k;
     longint               last_read_k;
+    bit                   trace;
 
     function new(virtual hce_duplex_if vif, hce_scoreboard scoreboard);
       this.vif = vif;
@@ -526,6 +531,7 @@ package hce_tb_pkg;
       r_pattern = new();
       last_write_k = -(64'd1 << 40);
       last_read_k = -(64'd1 << 40);
+      trace = $test$plusargs("AXI_TRACE");
     endfunction
 
     // Stress mode: random valid delays up to wait_max on AW, W and AR,
@@ -626,6 +632,9 @@ package hce_tb_pkg;
       if (last_write_k == k)
         scoreboard.protocol($sformatf("two writes accepted at clock %0d", k));
       last_write_k = k;
+      if (trace)
+        $display("axi: write 0x%04h 0x%08h strb %b accepted at clock %0d", item.addr, item.data,
+                 item.strb, k);
       if (active) begin
         item.expected_resp = hce_model_write(k, int'(item.addr), int'(item.data),
                                              int'(item.strb));
@@ -641,11 +650,12 @@ package hce_tb_pkg;
       end
     endfunction
 
-    function void write_response(hce_axi_item item, longint k, bit active);
+    function void write_response(hce_axi_item item, longint k);
       item.resp = vif.cb.s_axi_bresp;
       item.response_k = k;
-      if (active)
-        hce_model_bresp(k);
+      if (k - item.accept_k < HCE_B_LATENCY_MIN)
+        scoreboard.protocol($sformatf("B response at clock %0d for the write accepted at %0d",
+                                      k, item.accept_k));
       item.match = (int'(item.resp) == item.expected_resp) || !item.decided;
       if (item.decided)
         scoreboard.resp_compared++;
@@ -666,6 +676,8 @@ package hce_tb_pkg;
       item.address_done = 1;
       item.accept_k = k;
       reads_accepted_count++;
+      if (trace)
+        $display("axi: read 0x%04h accepted at clock %0d", item.addr, k);
       if (active) begin
         item.expected_resp = hce_model_read(k, int'(item.addr), data, mask);
         item.expected_data = data;
@@ -734,7 +746,7 @@ package hce_tb_pkg;
         if (writes_accepted.size() == 0 || writes_accepted[0].accept_k >= k)
           scoreboard.protocol($sformatf("write response at clock %0d without an accepted write", k));
         else
-          write_response(writes_accepted.pop_front(), k, active);
+          write_response(writes_accepted.pop_front(), k);
       end
 
       // Read address
@@ -808,7 +820,9 @@ package hce_tb_pkg;
         vif.s_axi_wstrb <= 4'($urandom);
       end
 
-      if (burst)
+      if (b_pattern.held)
+        vif.s_axi_bready <= 1'b0;
+      else if (burst)
         vif.s_axi_bready <= 1'b1;
       else
         vif.s_axi_bready <= b_pattern.next((writes_accepted.size() > 0) ? writes_accepted[0] : null,
@@ -825,7 +839,9 @@ package hce_tb_pkg;
       vif.s_axi_araddr <= valid ? item.addr : 15'($urandom);
       vif.s_axi_arprot <= 3'($urandom);
 
-      if (burst)
+      if (r_pattern.held)
+        vif.s_axi_rready <= 1'b0;
+      else if (burst)
         vif.s_axi_rready <= 1'b1;
       else
         vif.s_axi_rready <= r_pattern.next((reads_accepted.size() > 0) ? reads_accepted[0] : null,
@@ -1193,7 +1209,6 @@ package hce_tb_pkg;
       end
       if (timebase.k == 0) begin
         hce_model_set_playback(playback_built);
-        hce_model_set_bresp_tracking(1);
         hce_model_reset(build);
       end
       if (timebase.active) begin
