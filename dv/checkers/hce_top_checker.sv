@@ -33,6 +33,11 @@ module hce_top_checker (
 
   localparam int CountLimit = HCE_LATENCY + 3;
 
+  // Host path limits of the specification
+  localparam int WritesOutstanding = 8;
+  localparam int ReadsOutstanding  = 40;
+  localparam int ReadQueueDepth    = 64;
+
   // --------------------------------------------------------------------------
   // Clocks since rst_n rose
   // --------------------------------------------------------------------------
@@ -95,16 +100,43 @@ module hce_top_checker (
     end
   end
 
-  assign write_waiting = address_count != response_count && data_count != response_count;
-  assign read_waiting = read_count != read_data_count;
+  logic [15:0] writes_accepted;
+  logic [15:0] writes_open;
+  logic [15:0] reads_open;
+  logic [15:0] address_lead;
 
-  // Address of the read in flight. The scenario RAM is not cleared by reset,
-  // so its unwritten words may read as unknown.
-  logic [14:0] read_address;
+  // Writes pair AW and W in order, so the accepted count is the smaller one
+  assign writes_accepted = (address_count - data_count < 16'h8000) ? data_count : address_count;
+  assign writes_open = writes_accepted - response_count;
+  assign reads_open = read_count - read_data_count;
+  assign address_lead = address_count - data_count;
+  assign write_waiting = writes_open != 16'd0;
+  assign read_waiting = reads_open != 16'd0;
+
+  // Kind of every read in flight, in order. The scenario RAM is not cleared
+  // by reset, so its unwritten words may read as unknown.
+  logic [ReadQueueDepth-1:0] read_is_ram;
+  logic [5:0]                read_head;
+  logic [5:0]                read_tail;
+  logic                      head_is_ram;
+
+  assign head_is_ram = read_is_ram[read_head];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_head <= '0;
+      read_tail <= '0;
+    end else begin
+      if (s_axi_arvalid && s_axi_arready)
+        read_tail <= read_tail + 6'd1;
+      if (s_axi_rvalid && s_axi_rready)
+        read_head <= read_head + 6'd1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (s_axi_arvalid && s_axi_arready)
-      read_address <= s_axi_araddr;
+      read_is_ram[read_tail] <= s_axi_araddr[14];
   end
 
   // --------------------------------------------------------------------------
@@ -162,7 +194,7 @@ module hce_top_checker (
     else $error("RVALID without an accepted read");
 
   a_r_known: assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_rvalid && read_address < 15'h4000 |-> !$isunknown(s_axi_rdata))
+      s_axi_rvalid && !head_is_ram |-> !$isunknown(s_axi_rdata))
     else $error("read data unknown");
 
   a_rresp_legal: assert property (@(posedge clk) disable iff (!rst_n)
@@ -172,6 +204,28 @@ module hce_top_checker (
   a_handshake_known: assert property (@(posedge clk) disable iff (!rst_n)
       !$isunknown({s_axi_awready, s_axi_wready, s_axi_bvalid, s_axi_arready, s_axi_rvalid}))
     else $error("AXI ready or valid output unknown");
+
+  // --------------------------------------------------------------------------
+  // Host path credit and ordering
+  // --------------------------------------------------------------------------
+  a_aw_w_in_step: assert property (@(posedge clk) disable iff (!rst_n)
+      address_lead == 16'd0 || address_lead == 16'd1 || address_lead == 16'hFFFF)
+    else $error("AW and W handshakes more than one write apart");
+
+  a_writes_outstanding: assert property (@(posedge clk) disable iff (!rst_n)
+      writes_open <= 16'(WritesOutstanding))
+    else $error("more than %0d writes accepted without a B handshake", WritesOutstanding);
+
+  a_reads_outstanding: assert property (@(posedge clk) disable iff (!rst_n)
+      reads_open <= 16'(ReadsOutstanding))
+    else $error("more than %0d reads accepted without an R handshake", ReadsOutstanding);
+
+  // Writes wait for a RAM read whose data is not yet in the R queue. Only
+  // the oldest read is seen at the ports, so the check is made while it
+  // heads the queue.
+  a_ram_read_holds_writes: assert property (@(posedge clk) disable iff (!rst_n)
+      read_waiting && head_is_ram && !s_axi_rvalid |-> !s_axi_awready && !s_axi_wready)
+    else $error("AWREADY or WREADY high while the oldest read, a scenario RAM read, waits for data");
 
   // --------------------------------------------------------------------------
   // Interrupt and samples
