@@ -11,6 +11,7 @@ module tb_duplex;
   import hce_tests_host_pkg::*;
   import hce_tests_noise_pkg::*;
   import hce_tests_play_pkg::*;
+  import hce_tests_hostpath_pkg::*;
 
   // --------------------------------------------------------------------------
   // Clock, 450 MHz
@@ -73,6 +74,8 @@ module tb_duplex;
         test = hce_make_noise_test(name, env);
       if (test == null)
         test = hce_make_play_test(name, env);
+      if (test == null)
+        test = hce_make_hostpath_test(name, env);
       return test;
   endfunction
 

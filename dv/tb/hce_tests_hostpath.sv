@@ -1,0 +1,890 @@
+// ============================================================================
+// hce_tests_hostpath.sv  Pipelined host path tests of the duplex top
+// ============================================================================
+
+`timescale 1ps/1ps
+
+package hce_tests_hostpath_pkg;
+
+  import hce_tb_pkg::*;
+  import hce_tests_play_pkg::*;
+
+  `include "hce_params.vh"
+  `include "hce_record.vh"
+  `include "hce_regmap.vh"
+
+  localparam bit [1:0] PATH_OKAY   = 2'b00;
+  localparam bit [1:0] PATH_SLVERR = 2'b10;
+
+  // Host path figures of the specification
+  localparam int PATH_WRITES_OUTSTANDING = 8;
+  localparam int PATH_READS_OUTSTANDING  = 40;
+  localparam int PATH_STOP_BUSY          = 15;
+  localparam int PATH_REGISTER_READ      = 5;
+
+  // ==========================================================================
+  // Shared steps
+  // ==========================================================================
+  virtual class hce_hostpath_test extends hce_play_test;
+    function new(string name, hce_env env);
+      super.new(name, env);
+    endfunction
+
+    // Every write outcome is decided by the model at its acceptance clock
+    task finish_path_checks();
+      scoreboard.check(scoreboard.undecided == 0,
+                       $sformatf("%0d write responses left undecided by the model",
+                                 scoreboard.undecided));
+      finish_checks();
+    endtask
+
+    function bit [31:0] control_word(bit last_group, bit last_scenario, int tap);
+      bit [31:0] value;
+      value = 32'h0000_003F;
+      value[HCE_C_ENABLE] = 1'b1;
+      value[HCE_C_TAP_MSB:HCE_C_TAP_LSB] = 4'(tap);
+      value[HCE_C_LAST_GROUP] = last_group;
+      value[HCE_C_LAST_SCENARIO] = last_scenario;
+      return value;
+    endfunction
+
+    // Words 1 to 15 of a record, then its CONTROL word, without waiting
+    function void put_record_control_last(int bank, int index, hce_tap_record record,
+                                          ref hce_axi_item items[$]);
+      for (int word = 1; word < 16; word++)
+        items.push_back(env.axi.push_write(play_ram_addr(bank, index, word), record.word(word)));
+      items.push_back(env.axi.push_write(play_ram_addr(bank, index, 0), record.word(0)));
+    endfunction
+
+    // A commit of one tap at time_value, written in order and waited for
+    task host_commit(int tap, longint time_value, output hce_axi_item item);
+      stage(tap, fixed_tap(mu_delay($urandom_range(300), $urandom_range(16'hFFFF)),
+                           random_gain(2000, 6000), random_gain(0, 2000), $urandom));
+      commit(time_value, 12'(1 << tap), item);
+    endtask
+  endclass
+
+  // ==========================================================================
+  // arm_last_group: arming decided by a CONTROL word written one clock before
+  // ==========================================================================
+  class hce_test_arm_last_group extends hce_hostpath_test;
+    int hits[string];
+
+    function new(hce_env env);
+      super.new("arm_last_group", env);
+    endfunction
+
+    // Record count - 1 holds the opposite flag; its CONTROL word is written
+    // again and the arm follows in the next clock
+    task rewrite_and_arm(int bank, int count, bit last_group);
+      hce_axi_item items[$];
+      hce_axi_item control;
+      hce_axi_item arm_item;
+      hce_tap_record record;
+      for (int index = 0; index < count; index++) begin
+        record = play_fixed($urandom_range(11));
+        record.control_flags = {1'b0, (index == count - 1) ? !last_group : 1'b0};
+        put_record(bank, index, record, items);
+      end
+      fast.burst_wanted = 1;
+      settle_writes(items, $sformatf("bank %0d, %0d records", bank, count));
+      control = env.axi.push_write(play_ram_addr(bank, count - 1, 0),
+                                   control_word(last_group, 0, $urandom_range(11)));
+      arm_item = env.axi.push_write(play_arm_addr(bank), count);
+      wait_item(control);
+      wait_item(arm_item);
+      fast.burst_wanted = 0;
+      scoreboard.check(arm_item.accept_k == control.accept_k + 1,
+                       $sformatf("arm accepted at clock %0d, CONTROL at %0d", arm_item.accept_k,
+                                 control.accept_k));
+      scoreboard.check(arm_item.resp == (last_group ? PATH_OKAY : PATH_SLVERR),
+                       $sformatf("bank %0d armed with %0d records right after LAST_GROUP %0d",
+                                 bank, count, last_group));
+      if (arm_item.accept_k == control.accept_k + 1)
+        hits[$sformatf("%0d", last_group)] = 1;
+      if (arm_item.resp == PATH_OKAY)
+        write_ok(HCE_REG_PLAY_CTRL, 1 << HCE_PLAY_STOP);
+      clear_flags('1);
+    endtask
+
+    // Bank 1 refilled at one write a clock while bank 0 plays, the CONTROL
+    // word of each record last and the arm in the clock after the last one
+    task refill_and_arm(int records_per_bank);
+      hce_scenario   scenario;
+      hce_play_group group;
+      hce_axi_item   items[$];
+      hce_axi_item   arm_item;
+      longint        start_sample;
+      longint        offset;
+      int            index;
+      scenario = new();
+      offset = 0;
+      for (int chunk = 0; chunk < 2; chunk++) begin
+        scenario.chunk_groups.push_back(0);
+        for (int left = records_per_bank; left > 0; left -= group.size()) begin
+          offset += s_min + 100 + $urandom_range(40);
+          if (chunk == 0)
+            offset += 16 * 4 * 6;
+          group = make_group((left < 3) ? left : $urandom_range(3, 1), offset);
+          scenario.groups.push_back(group);
+          scenario.chunk_groups[chunk]++;
+        end
+      end
+      scenario.groups[$].last_scenario = 1;
+      load_chunk(scenario, 0, 0);
+      arm_ok(0, scenario.records(0));
+      clear_flags('1);
+      start(start_sample);
+      scenario.predict(start_sample, s_min);
+
+      fast.burst_wanted = 1;
+      for (int group_index = scenario.first_group(1); group_index <= scenario.last_group(1);
+           group_index++) begin
+        seal(scenario.groups[group_index]);
+        foreach (scenario.groups[group_index].records[record])
+          put_record_control_last(1, index++, scenario.groups[group_index].records[record], items);
+      end
+      arm_item = env.axi.push_write(HCE_REG_BANK1_ARM, scenario.records(1));
+      items.push_back(arm_item);
+      settle_writes(items, "refill of bank 1 during playback");
+      fast.burst_wanted = 0;
+      scoreboard.check(arm_item.accept_k == items[items.size() - 2].accept_k + 1,
+                       "arm in the clock after the last CONTROL word");
+      scoreboard.check(arm_item.resp == PATH_OKAY, "bank 1 armed during playback");
+      scoreboard.check(4 * arm_item.accept_k + commit_lead <= scenario.chunk_end(0),
+                       "bank 1 armed before bank 0 ends");
+      if (arm_item.accept_k == items[items.size() - 2].accept_k + 1)
+        hits["refill"] = 1;
+      after_sample(scenario.groups[$].complete);
+      expect_flags((32'd1 << HCE_ST_PLAY_END) | (32'd1 << HCE_ST_UNDERRUN)
+                   | (32'd1 << HCE_ST_PROG_ERR) | (32'd1 << HCE_ST_LATE),
+                   32'd1 << HCE_ST_PLAY_END, "both banks played");
+      clear_flags('1);
+    endtask
+
+    task body();
+      read_play_config();
+      tones_both();
+      for (int round = 0; round < 4; round++) begin
+        rewrite_and_arm(round % 2, $urandom_range(128, 1), 1);
+        rewrite_and_arm(round % 2, $urandom_range(128, 1), 0);
+      end
+      refill_and_arm(12 + $urandom_range(8));
+      refill_and_arm(4);
+      scoreboard.check(hits.exists("0") && hits.exists("1") && hits.exists("refill"),
+                       "arm in the next clock for both flag values and after a refill");
+      finish_path_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // cancel_race: cancel and stop at every clock up to the commit clock
+  // ==========================================================================
+  class hce_test_cancel_race extends hce_hostpath_test;
+    function new(hce_env env);
+      super.new("cancel_race", env);
+    endfunction
+
+    virtual function longint clock_limit();
+      return 200000;
+    endfunction
+
+    task cancel_at(int ahead, ref int hits[int]);
+      hce_axi_item item;
+      hce_axi_item cancel;
+      longint      time_value;
+      longint      commit_clock;
+      bit          wins;
+      wait_applied();
+      time_value = plan(120, $urandom_range(3));
+      host_commit($urandom_range(11), time_value, item);
+      scoreboard.check(item.resp == PATH_OKAY, "commit for the cancel accepted");
+      commit_clock = time_value / 4;
+      write_at(commit_clock - ahead, HCE_REG_COMMIT_CTRL, 32'h8000_0000, cancel);
+      wins = time_value >= 4 * cancel.accept_k + commit_lead;
+      if (cancel.accept_k == commit_clock - ahead)
+        hits[ahead] = 1;
+      scoreboard.check(cancel.resp == PATH_OKAY, "cancel gives OKAY");
+      if (!wins)
+        pending_time = time_value;
+      until_clock(commit_clock + 2);
+      expect_flag(HCE_ST_COMMIT, !wins,
+                  $sformatf("cancel %0d clocks before the commit clock, %0d samples ahead",
+                            commit_clock - cancel.accept_k, time_value - 4 * cancel.accept_k));
+      clear_flags('1);
+    endtask
+
+    task stop_at(int ahead, ref int hits[int]);
+      hce_scenario scenario;
+      hce_axi_item stop;
+      longint      start_sample;
+      longint      group_clock;
+      bit          kept;
+      scenario = new();
+      scenario.groups.push_back(make_group($urandom_range(4, 1), 4 * 100 + $urandom_range(3)));
+      scenario.groups.push_back(make_group(1, 4 * 400));
+      scenario.groups[$].last_scenario = 1;
+      scenario.chunk_groups.push_back(2);
+      load_chunk(scenario, 0, 0);
+      arm_ok(0, scenario.records(0));
+      clear_flags('1);
+      start(start_sample);
+      scenario.predict(start_sample, s_min);
+      group_clock = scenario.groups[0].complete / 4;
+      write_at(group_clock - ahead, HCE_REG_PLAY_CTRL, 1 << HCE_PLAY_STOP, stop);
+      kept = scenario.groups[0].complete < 4 * stop.accept_k + commit_lead;
+      if (stop.accept_k == group_clock - ahead)
+        hits[ahead] = 1;
+      scoreboard.check(stop.resp == PATH_OKAY, "stop gives OKAY");
+      until_clock(group_clock + 2);
+      expect_flag(HCE_ST_COMMIT, kept,
+                  $sformatf("stop %0d clocks before the group clock, %0d samples ahead",
+                            group_clock - stop.accept_k,
+                            scenario.groups[0].complete - 4 * stop.accept_k));
+      expect_seq(0, "stopped");
+      clear_flags('1);
+      until_clock(stop.accept_k + PATH_STOP_BUSY + 1);
+    endtask
+
+    task body();
+      int cancel_hits[int];
+      int stop_hits[int];
+      read_play_config();
+      tones_both();
+      for (int attempt = 0; attempt < 3; attempt++)
+        for (int ahead = 20; ahead >= 0; ahead--)
+          if (!cancel_hits.exists(ahead))
+            cancel_at(ahead, cancel_hits);
+      for (int attempt = 0; attempt < 3; attempt++)
+        for (int ahead = 20; ahead >= 0; ahead--)
+          if (!stop_hits.exists(ahead))
+            stop_at(ahead, stop_hits);
+      scoreboard.check(cancel_hits.size() == 21,
+                       $sformatf("cancel placed at %0d of the 21 clocks", cancel_hits.size()));
+      scoreboard.check(stop_hits.size() == 21,
+                       $sformatf("stop placed at %0d of the 21 clocks", stop_hits.size()));
+      finish_path_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // read_queue: RAM read after write, reads on every clock, held RREADY
+  // ==========================================================================
+  class hce_test_read_queue extends hce_hostpath_test;
+    function new(hce_env env);
+      super.new("read_queue", env);
+    endfunction
+
+    function bit [14:0] register_address();
+      case ($urandom_range(5))
+        0: return HCE_REG_COUNT_LO;
+        1: return HCE_REG_STATUS;
+        2: return HCE_REG_SEQ_STATE;
+        3: return hce_stage_addr($urandom_range(11), $urandom_range(15));
+        4: return 15'($urandom_range(HCE_REG_TRIG_HI / 4) * 4);
+        default: return hce_out_addr($urandom_range(1), 6'($urandom_range(10) * 4));
+      endcase
+    endfunction
+
+    // Write accepted at k, read of the same word at k + distance
+    task write_then_read(int distance, ref int hits[int]);
+      hce_axi_item write_item;
+      hce_axi_item read_item;
+      bit [14:0]   addr;
+      bit [31:0]   data;
+      int words[$] = '{1, 3, 4, 5, 6, 7, 8, 12, 13, 14, 15};
+      addr = play_ram_addr($urandom_range(1), $urandom_range(127),
+                           words[$urandom_range(words.size() - 1)]);
+      data = $urandom;
+      fast.burst_wanted = 1;
+      write_item = fast.push_urgent(addr, data);
+      clocks(distance);
+      read_item = fast.read_urgent(addr);
+      wait_item(write_item);
+      wait_item(read_item);
+      fast.burst_wanted = 0;
+      if (read_item.accept_k - write_item.accept_k == distance)
+        hits[distance] = 1;
+      scoreboard.check(read_item.rdata == data || read_item.accept_k < write_item.accept_k,
+                       $sformatf("RAM read at clock %0d of a word written at %0d", read_item.accept_k,
+                                 write_item.accept_k));
+    endtask
+
+    // Reads on every clock with RREADY low for hold clocks
+    task held_reads(int count, int hold, bit ram);
+      hce_axi_item items[$];
+      int          accepted;
+      fast.burst_wanted = 1;
+      env.axi.r_pattern.held = 1;
+      for (int index = 0; index < count; index++)
+        items.push_back(env.axi.push_read(ram && $urandom_range(3) == 0
+                                          ? play_ram_addr($urandom_range(1), $urandom_range(127),
+                                                          $urandom_range(15))
+                                          : register_address()));
+      clocks(hold);
+      foreach (items[index])
+        if (items[index].accepted)
+          accepted++;
+      $display("RREADY low for %0d clocks: %0d of %0d reads accepted", hold, accepted, count);
+      scoreboard.check(accepted <= PATH_READS_OUTSTANDING,
+                       $sformatf("%0d reads accepted while RREADY is low", accepted));
+      scoreboard.check(ram || accepted == PATH_READS_OUTSTANDING,
+                       $sformatf("register reads fill the R queue (%0d)", accepted));
+      env.axi.r_pattern.held = 0;
+      foreach (items[index])
+        wait_item(items[index]);
+      fast.burst_wanted = 0;
+      foreach (items[index])
+        scoreboard.check(!items[index].abandoned && items[index].done, "read answered");
+    endtask
+
+    // Register reads and writes with BREADY and RREADY high, one a clock
+    task back_to_back(int count);
+      hce_axi_item reads[$];
+      hce_axi_item writes[$];
+      int          latency;
+      int          response;
+      bit          steady;
+      fast.burst_wanted = 1;
+      for (int index = 0; index < count; index++) begin
+        reads.push_back(env.axi.push_read(register_address()));
+        writes.push_back(env.axi.push_write(hce_stage_addr($urandom_range(11), HCE_W_RESERVED),
+                                            $urandom));
+      end
+      foreach (reads[index])
+        wait_item(reads[index]);
+      foreach (writes[index]) begin
+        wait_item(writes[index]);
+        note_write(writes[index]);
+      end
+      fast.burst_wanted = 0;
+      steady = 1;
+      latency = reads[0].response_k - reads[0].accept_k;
+      response = writes[0].response_k - writes[0].accept_k;
+      for (int index = 1; index < count; index++) begin
+        steady &= reads[index].accept_k == reads[index - 1].accept_k + 1;
+        steady &= writes[index].accept_k == writes[index - 1].accept_k + 1;
+        steady &= reads[index].response_k - reads[index].accept_k == latency;
+        steady &= writes[index].response_k - writes[index].accept_k == response;
+      end
+      $display("measured: %0d register reads and %0d writes accepted from clock %0d to %0d, R handshake %0d and B handshake %0d clocks after acceptance",
+               count, count, reads[0].accept_k, reads[count - 1].accept_k, latency, response);
+      scoreboard.check(steady, "register reads and writes accepted on every clock at a fixed latency");
+      scoreboard.check(latency == PATH_REGISTER_READ + 1,
+                       $sformatf("register read data launched at E(k + %0d)", latency - 1));
+    endtask
+
+    task ram_reads(int count);
+      hce_axi_item items[$];
+      int          slowest;
+      fast.burst_wanted = 1;
+      for (int index = 0; index < count; index++)
+        items.push_back(env.axi.push_read(play_ram_addr($urandom_range(1), $urandom_range(127),
+                                                        $urandom_range(15))));
+      foreach (items[index]) begin
+        wait_item(items[index]);
+        if (items[index].response_k - items[index].accept_k > slowest)
+          slowest = items[index].response_k - items[index].accept_k;
+      end
+      fast.burst_wanted = 0;
+      $display("measured: %0d scenario RAM reads, slowest answered %0d clocks after its AR handshake",
+               count, slowest);
+      scoreboard.check(slowest <= HCE_RAM_READ_BOUND + 1,
+                       $sformatf("RAM reads within %0d clocks (%0d)", HCE_RAM_READ_BOUND, slowest));
+    endtask
+
+    task body();
+      hce_axi_item items[$];
+      int          hits[int];
+      read_play_config();
+      tones_both();
+
+      // Every RAM word known before it is read
+      fast.burst_wanted = 1;
+      for (int record = 0; record < 256; record++)
+        put_record(record / 128, record % 128, play_fixed($urandom_range(11)), items);
+      settle_writes(items, "scenario RAM filled");
+      fast.burst_wanted = 0;
+
+      for (int round = 0; round < 20; round++)
+        for (int distance = 0; distance < 3; distance++)
+          write_then_read(distance, hits);
+      scoreboard.check(hits.exists(0) && hits.exists(1) && hits.exists(2),
+                       "RAM read in the clock of its write and the next two");
+      back_to_back(64);
+      ram_reads(64);
+      held_reads(90, 60, 0);
+      held_reads(90, 60, 1);
+      for (int round = 0; round < 4; round++)
+        held_reads($urandom_range(60, 10), $urandom_range(50, 5), 1);
+      finish_path_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // bready_commit: host commits near the lead while BREADY is held low
+  // ==========================================================================
+  class hce_test_bready_commit extends hce_hostpath_test;
+    function new(hce_env env);
+      super.new("bready_commit", env);
+    endfunction
+
+    virtual function longint clock_limit();
+      return 100000;
+    endfunction
+
+    // The commit is the tenth write while BREADY is low, so its handshake
+    // waits for the credit of two responses. It is accepted about settle clocks after the
+    // release, and its time is delta samples from the lead there.
+    task held_commit(int settle, int delta, output hce_axi_item item, output longint error);
+      hce_axi_item items[$];
+      longint      release_k;
+      longint      time_value;
+      longint      hold;
+      wait_applied();
+      stage(0, fixed_tap(mu_delay($urandom_range(300), 0), random_gain(2000, 6000), 0, $urandom));
+      hold = $urandom_range(60, 12);
+      release_k = now() + hold;
+      time_value = 4 * (release_k + settle) + commit_lead + delta;
+      fast.burst_wanted = 1;
+      env.axi.b_pattern.held = 1;
+      items.push_back(env.axi.push_write(HCE_REG_COMMIT_LO, time_value[31:0]));
+      items.push_back(env.axi.push_write(HCE_REG_COMMIT_HI, time_value[63:32]));
+      for (int index = 0; index < 7; index++)
+        items.push_back(env.axi.push_write(HCE_REG_IRQ_EN, 32'd0));
+      item = env.axi.push_write(HCE_REG_COMMIT_CTRL, 32'h0000_0001);
+      until_clock(release_k - 1);
+      scoreboard.check(!item.accepted, "commit held back while BREADY is low");
+      env.axi.b_pattern.held = 0;
+      foreach (items[index])
+        wait_item(items[index]);
+      wait_item(item);
+      fast.burst_wanted = 0;
+      error = time_value - (4 * item.accept_k + commit_lead);
+      scoreboard.check(item.resp == ((error >= 0) ? PATH_OKAY : PATH_SLVERR),
+                       $sformatf("commit at %0d accepted at clock %0d, %0d samples from the lead",
+                                 time_value, item.accept_k, error));
+      if (item.resp == PATH_OKAY) begin
+        apply_commit(time_value, 12'h001);
+        pending_time = time_value;
+      end
+      $display("commit released at clock %0d, accepted at %0d, %0d samples from the lead: %s",
+               release_k, item.accept_k, error, (item.resp == PATH_OKAY) ? "OKAY" : "SLVERR");
+    endtask
+
+    task body();
+      hce_axi_item item;
+      longint      error;
+      int          settle;
+      bit          seen_okay;
+      bit          seen_late;
+      read_play_config();
+      tones_both();
+      settle = 0;
+      held_commit(settle, 40, item, error);
+      settle = int'((40 - error) / 4);
+      $display("commit accepted %0d clocks after the release of BREADY", settle);
+      for (int trial = 0; trial < 24; trial++) begin
+        held_commit(settle, $urandom_range(12) - 6, item, error);
+        if (error >= 0 && error < 8)
+          seen_okay = 1;
+        if (error < 0 && error > -8)
+          seen_late = 1;
+      end
+      scoreboard.check(seen_okay && seen_late, "held commits on both sides of the lead");
+      clear_flags('1);
+      finish_path_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // clear_window: events in each clock around a W1C clear
+  // ==========================================================================
+  class hce_test_clear_window extends hce_hostpath_test;
+    function new(hce_env env);
+      super.new("clear_window", env);
+    endfunction
+
+    virtual function longint clock_limit();
+      return 150000;
+    endfunction
+
+    // COMMIT of a host commit at clock c, cleared by a write at c - ahead
+    task commit_and_clear(int ahead, ref int hits[int]);
+      hce_axi_item item;
+      hce_axi_item clear;
+      longint      time_value;
+      longint      commit_clock;
+      wait_applied();
+      clear_flags('1);
+      time_value = plan(120, $urandom_range(3));
+      host_commit($urandom_range(11), time_value, item);
+      pending_time = time_value;
+      commit_clock = time_value / 4;
+      write_at(commit_clock - ahead, HCE_REG_STATUS, 32'd1 << HCE_ST_COMMIT, clear);
+      if (clear.accept_k == commit_clock - ahead)
+        hits[ahead] = 1;
+      until_clock(commit_clock + 1);
+      expect_flag(HCE_ST_COMMIT, clear.accept_k < commit_clock,
+                  $sformatf("clear %0d clocks before the commit clock",
+                            commit_clock - clear.accept_k));
+      clocks(12);
+    endtask
+
+    // LATE of a refused commit at k, cleared by a write at k + after or
+    // at k + 1 when after is 0
+    task refusal_and_clear(int after);
+      hce_axi_item item;
+      hce_axi_item clear;
+      clear_flags('1);
+      write_ok(HCE_REG_COMMIT_LO, 0);
+      write_ok(HCE_REG_COMMIT_HI, 0);
+      item = env.axi.push_write(HCE_REG_COMMIT_CTRL, 32'h0000_0001);
+      clocks(after);
+      clear = env.axi.push_write(HCE_REG_STATUS, 32'd1 << HCE_ST_LATE);
+      wait_item(item);
+      wait_item(clear);
+      scoreboard.check(item.resp == PATH_SLVERR, "late commit refused");
+      expect_flag(HCE_ST_LATE, 0, $sformatf("LATE of clock %0d cleared at clock %0d",
+                                            item.accept_k, clear.accept_k));
+    endtask
+
+    // Group flags of one played group, cleared by a write at c - ahead
+    task group_and_clear(int ahead, ref int hits[int]);
+      hce_scenario scenario;
+      hce_axi_item clear;
+      longint      start_sample;
+      longint      group_clock;
+      bit [31:0]   flags;
+      bit          cleared;
+      scenario = new();
+      scenario.groups.push_back(make_group($urandom_range(3, 1), 4 * 120 + $urandom_range(3)));
+      scenario.groups[0].last_scenario = 1;
+      scenario.chunk_groups.push_back(1);
+      load_chunk(scenario, 0, 0);
+      arm_ok(0, scenario.records(0));
+      clear_flags('1);
+      start(start_sample);
+      scenario.predict(start_sample, s_min);
+      group_clock = scenario.groups[0].complete / 4;
+      flags = (32'd1 << HCE_ST_COMMIT) | (32'd1 << HCE_ST_BANK0_FREE) | (32'd1 << HCE_ST_PLAY_END);
+      write_at(group_clock - ahead, HCE_REG_STATUS, flags, clear);
+      if (clear.accept_k == group_clock - ahead)
+        hits[ahead] = 1;
+      cleared = clear.accept_k >= group_clock;
+      until_clock(group_clock + 2);
+      expect_flags(flags, cleared ? 32'd0 : flags,
+                   $sformatf("group flags, clear %0d clocks before the group clock",
+                             group_clock - clear.accept_k));
+      clocks(20);
+    endtask
+
+    task body();
+      int commit_hits[int];
+      int group_hits[int];
+      read_play_config();
+      tones_both();
+      write_ok(HCE_REG_IRQ_EN, (32'd1 << HCE_ST_COMMIT) | (32'd1 << HCE_ST_LATE)
+                               | (32'd1 << HCE_ST_PLAY_END));
+      for (int attempt = 0; attempt < 3; attempt++)
+        for (int ahead = 8; ahead >= -2; ahead--)
+          if (!commit_hits.exists(ahead))
+            commit_and_clear(ahead, commit_hits);
+      for (int after = 0; after < 6; after++)
+        refusal_and_clear(after);
+      for (int attempt = 0; attempt < 3; attempt++)
+        for (int ahead = 8; ahead >= -2; ahead--)
+          if (!group_hits.exists(ahead))
+            group_and_clear(ahead, group_hits);
+      scoreboard.check(commit_hits.size() == 11 && group_hits.size() == 11,
+                       $sformatf("clears placed at %0d and %0d of 11 clocks", commit_hits.size(),
+                                 group_hits.size()));
+      finish_path_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // host_stress: random traffic on every channel against the model
+  // ==========================================================================
+  // Reads and writes of every register kind run with random valid delays,
+  // long BREADY and RREADY holds and many requests in flight, while a
+  // control thread commits, cancels, plays scenarios, refills banks during
+  // playback and stops. Every response, read and DAC word is compared with
+  // the model.
+  class hce_test_host_stress extends hce_hostpath_test;
+    bit          traffic_stop;
+    bit          traffic_done;
+    int unsigned kinds[string];
+    longint      last_commit;
+
+    function new(hce_env env);
+      super.new("host_stress", env);
+      last_commit = -1;
+    endfunction
+
+    virtual function longint clock_limit();
+      return 150000;
+    endfunction
+
+    function bit [14:0] read_address();
+      case ($urandom_range(9))
+        0: return HCE_REG_STATUS;
+        1: return HCE_REG_SEQ_STATE;
+        2: return ($urandom_range(1) == 1) ? HCE_REG_COUNT_LO : HCE_REG_COUNT_HI;
+        3: return hce_stage_addr($urandom_range(11), $urandom_range(15));
+        4: return play_ram_addr($urandom_range(1), $urandom_range(127), $urandom_range(15));
+        5: return hce_out_addr($urandom_range(1), 6'($urandom_range(10) * 4));
+        6: return 15'($urandom_range(HCE_REG_TRIG_HI / 4) * 4);
+        7: return 15'($urandom_range(HCE_REG_START_HI / 4, HCE_REG_COMMIT_LO / 4) * 4);
+        8: return 15'($urandom);
+        default: return HCE_REG_CLAMP;
+      endcase
+    endfunction
+
+    // Writes that leave commits, playback and the RAM to the control thread
+    function void random_write();
+      bit [14:0] addr;
+      bit [31:0] data;
+      bit [3:0]  strb;
+      string     kind;
+      data = $urandom;
+      strb = 4'hF;
+      case ($urandom_range(11))
+        0: begin
+          addr = HCE_REG_STATUS;
+          kind = "W1C STATUS";
+        end
+        1: begin
+          addr = HCE_REG_CLAMP;
+          kind = "W1C CLAMP";
+        end
+        2: begin
+          addr = HCE_REG_IRQ_EN;
+          kind = "IRQ_EN";
+        end
+        3: begin
+          addr = hce_out_addr($urandom_range(1), HCE_OUT_ATTEN);
+          data = $urandom_range(16'hA000, 16'h2000);
+          kind = "ATTEN";
+        end
+        4: begin
+          addr = hce_out_addr($urandom_range(1), HCE_OUT_NOISE_LEVEL);
+          data = ($urandom_range(3) == 0) ? 32'd0 : {12'd0, 4'($urandom_range(6)), 16'($urandom)};
+          kind = "NOISE_LEVEL";
+        end
+        5: begin
+          addr = hce_out_addr($urandom_range(1), 6'($urandom_range(HCE_OUT_SEED3 / 4,
+                                                                  HCE_OUT_SEED0 / 4) * 4));
+          kind = "seed";
+        end
+        6: begin
+          addr = hce_out_addr($urandom_range(1), ($urandom_range(1) == 1) ? HCE_OUT_SAT_CLEAR
+                                                                         : HCE_OUT_NOISE_CTRL);
+          data = 1;
+          kind = "WT output";
+        end
+        7: begin
+          addr = 15'($urandom_range(HCE_REG_TRIG_HI / 4) * 4);
+          kind = "RO or unmapped";
+        end
+        8: begin
+          addr = hce_stage_addr($urandom_range(11), HCE_W_RESERVED);
+          strb = ($urandom_range(3) == 0) ? 4'($urandom) : 4'hF;
+          kind = "staging";
+        end
+        9: begin
+          addr = 15'($urandom);
+          if (addr >= HCE_REG_SCEN_BASE || addr[14:2] == HCE_REG_PLAY_CTRL[14:2]
+              || addr[14:2] == HCE_REG_BANK0_ARM[14:2] || addr[14:2] == HCE_REG_BANK1_ARM[14:2]
+              || addr[14:2] == HCE_REG_COMMIT_CTRL[14:2] || addr[14:2] == HCE_REG_COMMIT_LO[14:2]
+              || addr[14:2] == HCE_REG_COMMIT_HI[14:2] || addr[14:8] == hce_out_addr(0, 0) >> 8)
+            addr = 15'h0FFC;
+          kind = "random address";
+        end
+        10: begin
+          addr = hce_out_addr($urandom_range(1), HCE_OUT_CTRL);
+          data = $urandom_range(1);
+          kind = "OUT_CTRL";
+        end
+        default: begin
+          addr = HCE_REG_STATUS;
+          data = 32'd1 << $urandom_range(10);
+          kind = "W1C STATUS";
+        end
+      endcase
+      kinds[kind]++;
+      void'(env.axi.push_write(addr, data, strb));
+    endfunction
+
+    task traffic();
+      traffic_done = 0;
+      while (!traffic_stop) begin
+        while (env.axi.write_queue.size() < 4)
+          random_write();
+        while (env.axi.read_queue.size() < 4) begin
+          void'(env.axi.push_read(read_address()));
+          kinds["read"]++;
+        end
+        clocks(1);
+      end
+      traffic_done = 1;
+    endtask
+
+    task stop_traffic();
+      traffic_stop = 1;
+      while (!traffic_done)
+        @(env.stepped);
+      while (env.axi.busy())
+        @(env.stepped);
+    endtask
+
+    task start_traffic();
+      traffic_stop = 0;
+      fork
+        traffic();
+      join_none
+    endtask
+
+    // Host commits and cancels while playback is idle
+    task commit_phase(int count);
+      hce_axi_item item;
+      longint      time_value;
+      for (int index = 0; index < count; index++) begin
+        time_value = plan($urandom_range(180, 40), $urandom_range(3));
+        host_commit($urandom_range(11), time_value, item);
+        kinds["commit"]++;
+        if (item.resp == PATH_OKAY)
+          last_commit = time_value;
+        if ($urandom_range(2) == 0) begin
+          write(HCE_REG_COMMIT_CTRL, 32'h8000_0000, item);
+          kinds["cancel"]++;
+        end
+        clocks($urandom_range(120));
+      end
+    endtask
+
+    // A scenario of several chunks played while the banks are refilled;
+    // the last chunk may be cut by a stop
+    task play_phase(int chunks, bit stop_early);
+      hce_scenario   scenario;
+      hce_play_group group;
+      hce_axi_item   items[$];
+      hce_axi_item   arm_item;
+      hce_axi_item   stop;
+      longint        start_sample;
+      longint        offset;
+      int            records;
+      // Banks left armed by an underrun are taken back first
+      write(HCE_REG_PLAY_CTRL, 1 << HCE_PLAY_STOP, stop);
+      if (last_commit >= 0)
+        until_clock(last_commit / 4 + 2);
+      scenario = new();
+      offset = 0;
+      for (int chunk = 0; chunk < chunks; chunk++) begin
+        scenario.chunk_groups.push_back(0);
+        records = $urandom_range(24, 6);
+        for (int left = records; left > 0; left -= group.size()) begin
+          offset += s_min + $urandom_range(900, 300);
+          group = make_group((left < 4) ? left : $urandom_range(4, 1), offset);
+          scenario.groups.push_back(group);
+          scenario.chunk_groups[chunk]++;
+        end
+      end
+      scenario.groups[$].last_scenario = 1;
+      load_chunk(scenario, 0, 0, 0);
+      arm_ok(0, scenario.records(0));
+      if (chunks > 1) begin
+        load_chunk(scenario, 1, 1, 0);
+        arm_ok(1, scenario.records(1));
+      end
+      start(start_sample);
+      kinds["start"]++;
+      scenario.predict(start_sample, s_min);
+
+      // Bank b is refilled once its chunk has played out
+      for (int chunk = 2; chunk < chunks; chunk++) begin
+        until_clock(scenario.chunk_end(chunk - 2) / 4 + 1);
+        items.delete();
+        put_chunk(scenario, chunk, chunk % 2, items);
+        arm_item = env.axi.push_write(play_arm_addr(chunk % 2), scenario.records(chunk));
+        items.push_back(arm_item);
+        foreach (items[index])
+          wait_item(items[index]);
+        kinds["refill"]++;
+        $display("chunk %0d refilled by clock %0d, %0d samples before bank %0d ends", chunk,
+                 arm_item.accept_k, scenario.chunk_end(chunk - 1) - 4 * arm_item.accept_k,
+                 (chunk - 1) % 2);
+      end
+
+      if (stop_early) begin
+        until_clock((scenario.groups[$].complete - 300 - $urandom_range(200)) / 4);
+        write(HCE_REG_PLAY_CTRL, 1 << HCE_PLAY_STOP, stop);
+        kinds["stop"]++;
+        until_clock(stop.accept_k + PATH_STOP_BUSY + 2);
+      end else begin
+        until_clock(scenario.groups[$].complete / 4 + 4);
+      end
+      forget_staging();
+    endtask
+
+    task body();
+      read_play_config();
+      tones_both();
+      env.axi.set_stress(1, 3, 16);
+      start_traffic();
+      for (int round = 0; round < 4; round++) begin
+        env.axi.set_stress(1, (round % 2 == 0) ? 0 : 3, 16);
+        commit_phase(6);
+        play_phase($urandom_range(5, 3), round % 2);
+      end
+      stop_traffic();
+      env.axi.set_stress(0);
+      foreach (kinds[kind])
+        $display("host_stress: %0d %s", kinds[kind], kind);
+      scoreboard.check(kinds.exists("refill") && kinds.exists("stop") && kinds.exists("cancel")
+                       && kinds.exists("W1C STATUS") && kinds.exists("read"),
+                       "every request kind issued");
+      finish_path_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Selection
+  // ==========================================================================
+  function automatic hce_test_base hce_make_hostpath_test(string name, hce_env env);
+    hce_test_arm_last_group arm_last_group;
+    hce_test_cancel_race    cancel_race;
+    hce_test_read_queue     read_queue;
+    hce_test_bready_commit  bready_commit;
+    hce_test_clear_window   clear_window;
+    hce_test_host_stress    host_stress;
+    case (name)
+      "arm_last_group": begin
+        arm_last_group = new(env);
+        return arm_last_group;
+      end
+      "cancel_race": begin
+        cancel_race = new(env);
+        return cancel_race;
+      end
+      "read_queue": begin
+        read_queue = new(env);
+        return read_queue;
+      end
+      "bready_commit": begin
+        bready_commit = new(env);
+        return bready_commit;
+      end
+      "clear_window": begin
+        clear_window = new(env);
+        return clear_window;
+      end
+      "host_stress": begin
+        host_stress = new(env);
+        return host_stress;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
