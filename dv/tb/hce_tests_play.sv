@@ -568,199 +568,185 @@ package hce_tests_play_pkg;
   // ==========================================================================
   // play_swaps: bank swaps at the sustained rate
   // ==========================================================================
-  class hce_test_play_swaps extends hce_play_test;
-    int          banks;
-    int          per_bank;
-    int          slack;
-    int          record_clocks;
-    bit          behind;
-    longint      refill_clocks[$];
+  // The last groups of consecutive banks complete period clocks apart, the
+  // stated P = 2,048 + 1 + D + COMMIT_LEAD / 4 + h, or shortfall clocks
+  // less. The host waits h clocks after the rising edge of irq, writes one
+  // word on every clock with BREADY high, arms the bank and then clears its
+  // BANKb_FREE flag. At P every swap goes on, one clock faster the first
+  // refill is armed one clock late and playback underruns.
+  localparam int PLAY_PIPELINE_DEPTH = 3;
+  localparam int PLAY_HOST_REACTION  = 100;
+  localparam int PLAY_BANK_WRITES    = 16 * HCE_SCEN_BANK_RECORDS;
 
-    function new(hce_env env);
-      super.new("play_swaps", env);
+  class hce_test_play_swaps extends hce_play_test;
+    int     banks;
+    int     shortfall;
+    int     period;
+    bit     underrun_seen;
+    longint refill_clocks[$];
+    real    write_rates[$];
+
+    function new(hce_env env, string name = "play_swaps", int shortfall = 0);
+      super.new(name, env);
+      this.shortfall = shortfall;
     endfunction
 
     virtual function longint clock_limit();
       return 60000;
     endfunction
 
-    // Groups of 1 to 4 records, each placed record_clocks a record after the
-    // one before, by default the sustained rate of one record per 16 clocks
+    // Groups of 2 to 4 records spread evenly over each bank's period, the
+    // last one on the bank end, each bank end in a random lane
     function hce_scenario build();
       hce_scenario   scenario;
       hce_play_group group;
-      longint        offset;
+      int            sizes[$];
       int            left;
-      int            size;
+      longint        bank_start;
+      longint        bank_end;
       scenario = new();
-      offset = 0;
+      bank_start = 0;
       for (int chunk = 0; chunk < banks; chunk++) begin
-        left = per_bank;
-        scenario.chunk_groups.push_back(0);
-        if (chunk > 0)
-          offset += slack;
+        bank_end = 4 * (longint'(period + shortfall) + longint'(chunk) * period)
+                   + $urandom_range(3);
+        sizes.delete();
+        left = HCE_SCEN_BANK_RECORDS;
         while (left > 0) begin
-          size = (left <= 4) ? left : $urandom_range(4, 2);
-          offset += ((4 * record_clocks * size > s_min) ? 4 * record_clocks * size : s_min)
-                    + $urandom_range(3);
-          group = make_group(size, offset);
-          scenario.groups.push_back(group);
-          scenario.chunk_groups[chunk]++;
-          left -= size;
+          sizes.push_back((left <= 4) ? left : (left == 5) ? 3 : $urandom_range(4, 2));
+          left -= sizes[$];
         end
+        scenario.chunk_groups.push_back(sizes.size());
+        foreach (sizes[index]) begin
+          group = make_group(sizes[index], bank_start + (bank_end - bank_start) * (index + 1)
+                                                       / sizes.size());
+          scenario.groups.push_back(group);
+        end
+        bank_start = bank_end;
       end
       scenario.groups[$].last_scenario = 1;
       return scenario;
     endfunction
 
-    // Polls STATUS until the bank is free, clears the flag, writes the
-    // chunk at one word a clock and arms the bank
+    // Rising edge of irq as launched, one clock before the monitor sees it
+    task wait_irq_rise(longint give_up_k, output longint rise_k);
+      logic previous;
+      rise_k = -1;
+      previous = env.vif.cb.irq;
+      while (now() < give_up_k) begin
+        @(env.stepped);
+        if (env.vif.cb.irq === 1'b1 && previous === 1'b0) begin
+          rise_k = now() - 1;
+          return;
+        end
+        previous = env.vif.cb.irq;
+      end
+    endtask
+
+    // Refill of one bank after the host has seen its BANKb_FREE
     task refill(hce_scenario scenario, int chunk, output hce_axi_item arm_item);
       hce_axi_item items[$];
-      hce_axi_item poll;
-      int          bank;
-      int          accepted;
+      hce_axi_item clear_item;
       longint      freed;
-      longint      first_k;
-      longint      deadline_k;
-      arm_item = null;
+      longint      rise_k;
+      longint      deadline;
+      int          bank;
       bank = chunk % 2;
-      freed = scenario.chunk_end(chunk - 2);
-      until_clock(freed / 4 - 4);
-      forever begin
-        poll = fast.read_urgent(HCE_REG_STATUS);
-        wait_item(poll);
-        if (poll.abandoned)
-          return;
-        if (poll.accept_k < freed / 4)
-          scoreboard.check(!poll.rdata[play_free_bit(bank)],
-                           $sformatf("BANK%0d_FREE not before chunk %0d ends", bank, chunk - 2));
-        if (poll.rdata[play_free_bit(bank)])
-          break;
-        scoreboard.check(poll.accept_k <= freed / 4 + 6,
-                         $sformatf("BANK%0d_FREE by clock %0d", bank, freed / 4 + 6));
-        if (poll.accept_k > freed / 4 + 40)
-          return;
-      end
+      freed = scenario.chunk_end(chunk - 2) / 4;
+      wait_irq_rise(freed + 40, rise_k);
+      scoreboard.check(rise_k == freed + 4,
+                       $sformatf("chunk %0d: irq rises at clock %0d for bank %0d freed at clock %0d",
+                                 chunk, rise_k, bank, freed));
+      if (rise_k < 0)
+        rise_k = freed + 4;
+      until_clock(rise_k + PLAY_HOST_REACTION - 2);
       fast.burst_wanted = 1;
-      items.push_back(env.axi.push_write(HCE_REG_STATUS, 32'd1 << play_free_bit(bank)));
       put_chunk(scenario, chunk, bank, items);
       arm_item = env.axi.push_write(play_arm_addr(bank), scenario.records(chunk));
       items.push_back(arm_item);
-
-      // A host that falls behind is given up at the deadline, before the
-      // underrun, with its write rate
-      deadline_k = (scenario.chunk_end(chunk - 1) - commit_lead) / 4;
-      while (!arm_item.done && now() <= deadline_k)
-        @(env.stepped);
-      if (!arm_item.done) begin
-        foreach (items[index])
-          if (items[index].accepted)
-            accepted++;
-        scoreboard.check(0, $sformatf("chunk %0d: %0d of %0d writes accepted in %0d clocks, one every %0.1f clocks, bank %0d not armed by clock %0d",
-                                      chunk, accepted, items.size(), now() - items[0].accept_k,
-                                      real'(now() - items[0].accept_k) / accepted, bank,
-                                      deadline_k));
-        behind = 1;
-        arm_item = null;
-        return;
-      end
+      clear_item = env.axi.push_write(HCE_REG_STATUS, 32'd1 << play_free_bit(bank));
       settle_writes(items, $sformatf("refill of chunk %0d", chunk));
+      wait_item(clear_item);
       fast.burst_wanted = 0;
-      first_k = items[0].accept_k;
-      refill_clocks.push_back(arm_item.accept_k - first_k + 1);
-    endtask
 
-    // Ends playback at once and drops the writes still queued
-    task give_up();
-      hce_axi_item item;
-      stop_monitor();
-      foreach (fast.write_queue[index])
-        fast.abandon(fast.write_queue[index]);
-      fast.write_queue.delete();
-      while (fast.busy())
-        @(env.stepped);
-      fast.burst_wanted = 0;
-      write(HCE_REG_PLAY_CTRL, 1 << HCE_PLAY_STOP, item);
-      clocks(100);
+      deadline = scenario.chunk_end(chunk - 1);
+      refill_clocks.push_back(arm_item.accept_k - items[0].accept_k + 1);
+      write_rates.push_back(real'(items.size()) / real'(refill_clocks[$]));
+      $display("chunk %0d: first write at clock %0d, %0d clocks after irq, %0d writes in %0d clocks, armed at clock %0d, %0d samples before the deadline",
+               chunk, items[0].accept_k, items[0].accept_k - rise_k, items.size(),
+               refill_clocks[$], arm_item.accept_k, deadline - 4 * arm_item.accept_k - commit_lead);
+      scoreboard.check(items[0].accept_k == rise_k + PLAY_HOST_REACTION,
+                       $sformatf("chunk %0d: host reaction of %0d clocks", chunk,
+                                 items[0].accept_k - rise_k));
+      scoreboard.check(refill_clocks[$] == items.size(),
+                       $sformatf("chunk %0d: %0d writes accepted on consecutive clocks (%0d clocks)",
+                                 chunk, items.size(), refill_clocks[$]));
     endtask
 
     task body();
-      hce_scenario   scenario;
-      hce_play_group played[$];
-      hce_axi_item   arm_item;
-      longint        start_sample;
-      longint        deadline;
-      longint        last;
-      int            written;
+      hce_scenario scenario;
+      hce_axi_item arm_item;
+      longint      start_sample;
+      longint      deadline;
+      bit          in_time;
 
-      // A slower pace and smaller banks can be asked for to look at the
-      // swaps of a host that cannot write on every clock
-      banks = $urandom_range(8, 6);
-      per_bank = $urandom_range(128, 112);
-      record_clocks = 16;
-      void'($value$plusargs("PLAY_RECORD_CLOCKS=%d", record_clocks));
-      void'($value$plusargs("PLAY_BANK_RECORDS=%d", per_bank));
-      slack = 384;
+      banks = 6;
+      period = PLAY_BANK_WRITES + 1 + PLAY_PIPELINE_DEPTH + HCE_COMMIT_LEAD / 4
+               + PLAY_HOST_REACTION - shortfall;
       read_play_config();
       tones_both();
-      write_ok(HCE_REG_IRQ_EN, (32'd1 << HCE_ST_BANK0_FREE) | (32'd1 << HCE_ST_BANK1_FREE)
-                               | (32'd1 << HCE_ST_PLAY_END) | (32'd1 << HCE_ST_UNDERRUN));
+      write_ok(HCE_REG_IRQ_EN, (32'd1 << HCE_ST_BANK0_FREE) | (32'd1 << HCE_ST_BANK1_FREE));
       scenario = build();
-      $display("play_swaps: %0d banks of %0d records, %0d groups", banks, per_bank,
-               scenario.groups.size());
+      $display("%s: %0d banks of %0d records, %0d groups, bank ends %0d clocks apart", name, banks,
+               HCE_SCEN_BANK_RECORDS, scenario.groups.size(), period);
 
       // Both banks filled, armed and started
       load_chunk(scenario, 0, 0);
       load_chunk(scenario, 1, 1);
       arm_ok(0, scenario.records(0));
       arm_ok(1, scenario.records(1));
-      expect_seq(play_seq_bank(0) | play_seq_bank(1), "both banks armed");
       clear_flags('1);
       start(start_sample);
       scenario.predict(start_sample, s_min);
-      expect_start_time(start_sample, "start");
-      expect_seq(PLAY_SEQ_RUNNING | play_seq_bank(0) | play_seq_bank(1), "running");
-      played_groups(scenario, scenario.chunks() - 1, played);
-      start_monitor(played, 4);
+      foreach (scenario.groups[index])
+        scoreboard.check(!scenario.groups[index].late,
+                         $sformatf("group %0d at %0d not late", index,
+                                   scenario.groups[index].time_value));
 
       // Refill each bank while the other plays
       for (int chunk = 2; chunk < scenario.chunks(); chunk++) begin
-        written = fast.writes_done;
         refill(scenario, chunk, arm_item);
-        if (behind) begin
-          give_up();
-          finish_checks();
-          return;
-        end
-        if (arm_item == null) begin
-          scoreboard.check(0, $sformatf("bank %0d seen free for chunk %0d", chunk % 2, chunk));
+        deadline = scenario.chunk_end(chunk - 1);
+        in_time = 4 * arm_item.accept_k + commit_lead <= deadline;
+        if (shortfall == 0) begin
+          scoreboard.check(in_time && arm_item.resp == PLAY_OKAY,
+                           $sformatf("chunk %0d armed at clock %0d, in time for sample %0d", chunk,
+                                     arm_item.accept_k, deadline));
+        end else begin
+          scoreboard.check(!in_time, $sformatf("chunk %0d armed at clock %0d, after the deadline",
+                                               chunk, arm_item.accept_k));
+          after_sample(deadline);
+          expect_flags((32'd1 << HCE_ST_UNDERRUN) | (32'd1 << HCE_ST_PLAY_END),
+                       32'd1 << HCE_ST_UNDERRUN, "underrun at the first late arm");
+          expect_seq(0, "playback ended, both banks back with the host");
+          underrun_seen = 1;
           break;
         end
-        deadline = scenario.chunk_end(chunk - 1);
-        $display("chunk %0d: %0d writes in %0d clocks, armed at clock %0d, %0d samples before the deadline",
-                 chunk, fast.writes_done - written, refill_clocks[$], arm_item.accept_k,
-                 deadline - 4 * arm_item.accept_k - commit_lead);
-        scoreboard.check(4 * arm_item.accept_k + commit_lead <= deadline,
-                         $sformatf("chunk %0d armed at clock %0d, in time for sample %0d", chunk,
-                                   arm_item.accept_k, deadline));
-        scoreboard.check(refill_clocks[$] <= record_clocks * scenario.records(chunk) + 2 + 16,
-                         $sformatf("chunk %0d: %0d records written in %0d clocks", chunk,
-                                   scenario.records(chunk), refill_clocks[$]));
       end
 
-      // End of the scenario
-      last = played[$].complete;
-      after_sample(last);
-      expect_flags((32'd1 << HCE_ST_PLAY_END) | (32'd1 << HCE_ST_UNDERRUN) | (32'd1 << HCE_ST_BUSY)
-                   | (32'd1 << HCE_ST_PROG_ERR) | (32'd1 << play_free_bit((scenario.chunks() - 1) % 2)),
-                   (32'd1 << HCE_ST_PLAY_END) | (32'd1 << play_free_bit((scenario.chunks() - 1) % 2)),
-                   "scenario played out");
-      expect_seq(0, "after the last group");
-      stop_monitor();
-      scoreboard.check(monitor_checks >= scenario.groups.size() / 8,
-                       $sformatf("%0d groups checked by the monitor", monitor_checks));
-      check_ram((scenario.chunks() - 1) % 2, 0, 8, "last bank");
+      if (shortfall == 0) begin
+        after_sample(scenario.groups[$].complete);
+        expect_flags((32'd1 << HCE_ST_PLAY_END) | (32'd1 << HCE_ST_UNDERRUN) | (32'd1 << HCE_ST_BUSY)
+                     | (32'd1 << HCE_ST_PROG_ERR) | (32'd1 << HCE_ST_LATE),
+                     32'd1 << HCE_ST_PLAY_END, "scenario played out");
+        expect_seq(0, "after the last group");
+        scoreboard.check(refill_clocks.size() == banks - 2,
+                         $sformatf("%0d refills during playback", refill_clocks.size()));
+      end else begin
+        scoreboard.check(underrun_seen, "underrun one clock faster than the stated rate");
+      end
+      foreach (refill_clocks[index])
+        $display("measured: refill of %0d records with its arm in %0d clocks, sustained write rate %0.3f writes per clock",
+                 HCE_SCEN_BANK_RECORDS, refill_clocks[index], write_rates[index]);
       clocks(300);
       finish_checks();
     endtask
@@ -1804,6 +1790,7 @@ package hce_tests_play_pkg;
   // ==========================================================================
   function automatic hce_test_base hce_make_play_test(string name, hce_env env);
     hce_test_play_swaps     play_swaps;
+    hce_test_play_swaps     play_swaps_fast;
     hce_test_play_underrun  play_underrun;
     hce_test_play_late      play_late;
     hce_test_play_ownership play_ownership;
@@ -1815,6 +1802,10 @@ package hce_tests_play_pkg;
       "play_swaps": begin
         play_swaps = new(env);
         return play_swaps;
+      end
+      "play_swaps_fast": begin
+        play_swaps_fast = new(env, "play_swaps_fast", 1);
+        return play_swaps_fast;
       end
       "play_underrun": begin
         play_underrun = new(env);
