@@ -9,9 +9,10 @@ Findings
 
 The plan was reviewed before design work by reviewers who had no part in it
 and who worked concrete cases through it. A second set of cases (C1 to C6)
-was raised later from the plan and the requirements. Each finding that held
-is listed below with the fix that the specification and the RTL carry, and
-the test or run that covers it. A name in the last column is a top-level test
+was raised later from the plan and the requirements, and a third (H1 to H6)
+from the revised host path, whose writes pass a pipeline of D clocks. Each
+finding that held is listed below with the fix that the specification and the
+RTL carry, and the test or run that covers it. A name in the last column is a top-level test
 of ``make test-top`` unless it is marked as a unit testbench or a make
 target.
 
@@ -56,4 +57,23 @@ C5  An 8-tap Farrow filter misses -50 dB at the   high      Designed for the pea
     band edge                                               in-band tone and fraction, W = 10, M = 4   0.295 fs)
 C6  A pending commit or armed playback can be     medium    Cancel of a host commit and stop of        busy_cancel, play_stop, unit seq
     left only by reset                                      playback, both bounded by the commit lead
+H1  Arming read LAST_GROUP from the RAM before    high      One LAST_GROUP flag per record in flops,   arm_last_group, host_stress
+    the pipeline wrote the CONTROL word accepted            set by every accepted CONTROL write at
+    one clock earlier, so a valid bank was                  its decision stage, and arming decided
+    refused or a bad one armed                              from it
+H2  A refill at one record per 16 clocks left no  high      Rate stated as 128 records per 2,048 + 1   play_swaps, play_swaps_fast
+    room for the arm write, the host's reaction             + D + COMMIT_LEAD / 4 + h clocks, tested
+    and the commit lead, so every host underran             with h = 100 (2,168 clocks)
+H3  A cancel decided at acceptance but performed  high      Cancel and stop keep the lead rule, and D  cancel_race
+    later could lose to the hand-over of the                plus the hand-over lead fit in
+    commit it cancelled                                     COMMIT_LEAD / 4 clocks
+H4  Without a read queue and credit a held        medium    In-order R queue of 40 with registered     read_queue, host_stress
+    RREADY lost responses, and a RAM read could             credit, and AWREADY and WREADY low while
+    pass an earlier write to the same word                  a RAM read is outstanding
+H5  A handshake completed into skid registers     medium    Ready from registered credit, so the       bready_commit, host_stress
+    made acceptance an internal clock, so a                 handshake clock is the acceptance clock
+    commit near the lead turned late with the
+    queue depth
+H6  A W1C clear performed D clocks after its      low       A clear accepted at k clears the events    clear_window
+    acceptance erased events raised in between              of output clocks up to k only
 ==  ============================================  ========  =========================================  ====================================
