@@ -861,7 +861,11 @@ package hce_tests_array_pkg;
         stage(config_index % 12, record);
         if (config_index > 0)
           stage((config_index - 1) % 12, disabled_tap());
+        // The impulse of the previous configuration must be older than the
+        // new delay at the commit, or the new tap plays it again
         time_value = plan(64, 0);
+        if (time_value <= impulse + delay + 24)
+          time_value = 4 * ((impulse + delay + 24) / 4 + 1);
         commit_ok(time_value, 12'h7F);
         until_clock(time_value / 4 + 20);
         impulse = 4 * (now() + 20) + $urandom_range(3);
