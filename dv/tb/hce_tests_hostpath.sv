@@ -181,6 +181,8 @@ package hce_tests_hostpath_pkg;
   // cancel_race: cancel and stop at every clock up to the commit clock
   // ==========================================================================
   class hce_test_cancel_race extends hce_hostpath_test;
+    int hold_hits[int];
+
     function new(hce_env env);
       super.new("cancel_race", env);
     endfunction
@@ -219,12 +221,17 @@ package hce_tests_hostpath_pkg;
       hce_axi_item stop;
       longint      start_sample;
       longint      group_clock;
+      longint      time_value;
       bit          kept;
+      bit          pending;
       scenario = new();
       scenario.groups.push_back(make_group($urandom_range(4, 1), 4 * 100 + $urandom_range(3)));
       scenario.groups.push_back(make_group(1, 4 * 400));
       scenario.groups[$].last_scenario = 1;
       scenario.chunk_groups.push_back(2);
+      time_value = plan(2000, 0);
+      write_ok(HCE_REG_COMMIT_LO, time_value[31:0]);
+      write_ok(HCE_REG_COMMIT_HI, time_value[63:32]);
       load_chunk(scenario, 0, 0);
       arm_ok(0, scenario.records(0));
       clear_flags('1);
@@ -236,14 +243,37 @@ package hce_tests_hostpath_pkg;
       if (stop.accept_k == group_clock - ahead)
         hits[ahead] = 1;
       scoreboard.check(stop.resp == PATH_OKAY, "stop gives OKAY");
+      busy_after_stop(stop.accept_k, pending);
       until_clock(group_clock + 2);
       expect_flag(HCE_ST_COMMIT, kept,
                   $sformatf("stop %0d clocks before the group clock, %0d samples ahead",
                             group_clock - stop.accept_k,
                             scenario.groups[0].complete - 4 * stop.accept_k));
-      expect_seq(0, "stopped");
+      expect_seq(pending ? PLAY_SEQ_PENDING : 0, "stopped");
+      write_ok(HCE_REG_COMMIT_CTRL, 32'h8000_0000);
       clear_flags('1);
       until_clock(stop.accept_k + PATH_STOP_BUSY + 1);
+    endtask
+
+    // Host commits at the last clock of the hold after a stop and at the
+    // first clock after it, with COMMIT_LO and COMMIT_HI written before
+    task busy_after_stop(longint stop_k, output bit pending);
+      hce_axi_item items[2];
+      until_clock(stop_k + PATH_STOP_BUSY - 2);
+      items[0] = fast.push_urgent(HCE_REG_COMMIT_CTRL, 32'h0000_0001);
+      clocks(1);
+      items[1] = fast.push_urgent(HCE_REG_COMMIT_CTRL, 32'h0000_0001);
+      pending = 0;
+      foreach (items[index]) begin
+        wait_item(items[index]);
+        if (items[index].accept_k - stop_k == PATH_STOP_BUSY + index)
+          hold_hits[PATH_STOP_BUSY + index] = 1;
+        scoreboard.check(items[index].resp == ((items[index].accept_k - stop_k <= PATH_STOP_BUSY)
+                                               ? PATH_SLVERR : PATH_OKAY),
+                         $sformatf("host commit %0d clocks after a stop",
+                                   items[index].accept_k - stop_k));
+        pending |= items[index].resp == PATH_OKAY;
+      end
     endtask
 
     task body();
@@ -263,6 +293,8 @@ package hce_tests_hostpath_pkg;
                        $sformatf("cancel placed at %0d of the 21 clocks", cancel_hits.size()));
       scoreboard.check(stop_hits.size() == 21,
                        $sformatf("stop placed at %0d of the 21 clocks", stop_hits.size()));
+      scoreboard.check(hold_hits.exists(PATH_STOP_BUSY) && hold_hits.exists(PATH_STOP_BUSY + 1),
+                       "host commits at both ends of the hold after a stop");
       finish_path_checks();
     endtask
   endclass
