@@ -191,14 +191,14 @@ package hce_tests_hostpath_pkg;
       return 200000;
     endfunction
 
-    task cancel_at(int ahead, ref int hits[int]);
+    task cancel_at(int ahead, int lane, ref int hits[int]);
       hce_axi_item item;
       hce_axi_item cancel;
       longint      time_value;
       longint      commit_clock;
       bit          wins;
       wait_applied();
-      time_value = plan(120, $urandom_range(3));
+      time_value = plan(120, lane);
       host_commit($urandom_range(11), time_value, item);
       scoreboard.check(item.resp == PATH_OKAY, "commit for the cancel accepted");
       commit_clock = time_value / 4;
@@ -216,7 +216,7 @@ package hce_tests_hostpath_pkg;
       clear_flags('1);
     endtask
 
-    task stop_at(int ahead, ref int hits[int]);
+    task stop_at(int ahead, int lane, ref int hits[int]);
       hce_scenario scenario;
       hce_axi_item stop;
       longint      start_sample;
@@ -225,7 +225,7 @@ package hce_tests_hostpath_pkg;
       bit          kept;
       bit          pending;
       scenario = new();
-      scenario.groups.push_back(make_group($urandom_range(4, 1), 4 * 100 + $urandom_range(3)));
+      scenario.groups.push_back(make_group($urandom_range(4, 1), 4 * 100 + lane));
       scenario.groups.push_back(make_group(1, 4 * 400));
       scenario.groups[$].last_scenario = 1;
       scenario.chunk_groups.push_back(2);
@@ -279,16 +279,25 @@ package hce_tests_hostpath_pkg;
     task body();
       int cancel_hits[int];
       int stop_hits[int];
+      int boundary_hits[int];
       read_play_config();
       tones_both();
+      // Every clock with a random lane, then the lead boundary itself:
+      // 16 clocks ahead in lane 0 is exactly COMMIT_LEAD samples
       for (int attempt = 0; attempt < 3; attempt++)
         for (int ahead = 20; ahead >= 0; ahead--)
           if (!cancel_hits.exists(ahead))
-            cancel_at(ahead, cancel_hits);
+            cancel_at(ahead, $urandom_range(3), cancel_hits);
       for (int attempt = 0; attempt < 3; attempt++)
         for (int ahead = 20; ahead >= 0; ahead--)
           if (!stop_hits.exists(ahead))
-            stop_at(ahead, stop_hits);
+            stop_at(ahead, $urandom_range(3), stop_hits);
+      for (int lane = 0; lane < 4; lane++) begin
+        cancel_at(commit_lead / 4, lane, boundary_hits);
+        cancel_at(commit_lead / 4 - 1, lane, boundary_hits);
+        stop_at(commit_lead / 4, lane, boundary_hits);
+        stop_at(commit_lead / 4 - 1, lane, boundary_hits);
+      end
       scoreboard.check(cancel_hits.size() == 21,
                        $sformatf("cancel placed at %0d of the 21 clocks", cancel_hits.size()));
       scoreboard.check(stop_hits.size() == 21,
