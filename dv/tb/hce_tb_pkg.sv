@@ -518,6 +518,9 @@ package hce_tb_pkg;
     int unsigned          reads_done;
     int unsigned          writes_accepted_count;
     int unsigned          reads_accepted_count;
+    int unsigned          address_first;
+    int unsigned          data_first;
+    int unsigned          together;
     longint               last_write_k;
     longint               last_read_k;
     bit                   trace;
@@ -629,6 +632,12 @@ package hce_tb_pkg;
       item.accepted = 1;
       item.accept_k = k;
       writes_accepted_count++;
+      if (item.address_k < item.data_k)
+        address_first++;
+      else if (item.data_k < item.address_k)
+        data_first++;
+      else
+        together++;
       if (last_write_k == k)
         scoreboard.protocol($sformatf("two writes accepted at clock %0d", k));
       last_write_k = k;

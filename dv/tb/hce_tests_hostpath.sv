@@ -882,6 +882,10 @@ package hce_tests_hostpath_pkg;
       env.axi.set_stress(0);
       foreach (kinds[kind])
         $display("host_stress: %0d %s", kinds[kind], kind);
+      $display("host_stress: writes with AW first %0d, W first %0d, both in one clock %0d",
+               env.axi.address_first, env.axi.data_first, env.axi.together);
+      scoreboard.check(env.axi.address_first > 0 && env.axi.data_first > 0 && env.axi.together > 0,
+                       "AW and W offered in either order and together");
       scoreboard.check(kinds.exists("refill") && kinds.exists("stop") && kinds.exists("cancel")
                        && kinds.exists("W1C STATUS") && kinds.exists("read"),
                        "every request kind issued");
