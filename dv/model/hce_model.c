@@ -336,7 +336,7 @@ static int write_commit_ctrl(int64_t clock, uint32_t data)
 
     if (playback_active())
         return refuse(HCE_ST_PROG_ERR, clock);
-    if (md->pending || hce_seq_busy(clock))
+    if (md->pending)
         return refuse(HCE_ST_BUSY, clock);
     if (time < lead)
         return refuse(HCE_ST_LATE, clock);
@@ -364,7 +364,7 @@ static int write_play_ctrl(int64_t clock, uint32_t data)
 
     if (playback_active() || !sq->owned[0])
         return refuse(HCE_ST_PROG_ERR, clock);
-    if (md->pending || hce_seq_busy(clock))
+    if (md->pending)
         return refuse(HCE_ST_BUSY, clock);
 
     memset(md->staging, 0, sizeof md->staging);
@@ -522,6 +522,19 @@ static int write_register(int64_t clock, int addr, uint32_t data)
     }
 }
 
+/* Commands held back after a stop: host commit, start or arm, bank arming,
+ * staging and scenario RAM writes */
+static int command_write(int addr, uint32_t data)
+{
+    if (addr == REG_COMMIT_CTRL)
+        return !(data & 0x80000000u);
+    if (addr == REG_PLAY_CTRL)
+        return (data & 3u) && !(data & 4u);
+    return addr == REG_BANK0_ARM || addr == REG_BANK1_ARM
+        || (addr >= REG_STAGE_BASE && addr <= REG_STAGE_END)
+        || (addr >= REG_SCEN_BASE && addr <= REG_SCEN_END);
+}
+
 int hce_model_write(long long k, int addr, int data, int strb)
 {
     int access, playback;
@@ -534,6 +547,10 @@ int hce_model_write(long long k, int addr, int data, int strb)
     access = access_of(addr, &playback);
     if (access == ACCESS_NONE)
         return HCE_MODEL_SLVERR;
+
+    /* The hold after a stop comes ahead of every other refusal */
+    if (hce_playback_built && hce_seq_busy(k) && command_write(addr, (uint32_t)data))
+        return refuse(HCE_ST_BUSY, k);
 
     /* Before playback is built its addresses answer as a programming error.
      * With a partial strobe either refusal may be reported first. */
@@ -639,10 +656,10 @@ static uint32_t read_register(int64_t clock, int addr, uint32_t *mask)
 
     *mask = 0xFFFFFFFFu;
 
-    /* The specification leaves open what a staging read returns while the
-     * sequencer fills the set during playback */
+    /* Staging reads are undefined while the sequencer owns the set and in
+     * the hold after a stop */
     if (addr >= REG_STAGE_BASE && addr <= REG_STAGE_END) {
-        if (md->seq.state == HCE_PLAY_RUNNING)
+        if (md->seq.state != HCE_PLAY_IDLE || hce_seq_busy(clock))
             *mask = 0;
         return md->staging[(addr - REG_STAGE_BASE) / 64].word[(addr - REG_STAGE_BASE) % 64 / 4];
     }

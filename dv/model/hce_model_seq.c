@@ -57,6 +57,8 @@ static void play_end(int64_t position)
 
     bank_return(0, position);
     bank_return(1, position);
+    if (sq->state != HCE_PLAY_IDLE)
+        memset(hce_md->staging, 0, sizeof hce_md->staging);
     sq->state = HCE_PLAY_IDLE;
     sq->trigger_clock = INT64_MIN;
     sq->error_clock = INT64_MIN;
@@ -81,8 +83,8 @@ static void drain_group(int64_t clock)
     }
 }
 
-/* Stop written at clock k. Ending running playback refuses host commits,
- * starts and arms for the next HCE_STOP_BUSY clocks. */
+/* Stop written at clock k. Ending running playback refuses every command
+ * write for the next HCE_STOP_BUSY clocks. */
 void hce_seq_stop(int64_t clock)
 {
     struct hce_sequencer *sq = seq();

@@ -1467,6 +1467,7 @@ static void test_playback_banks(void)
 {
     struct rec r;
     int64_t s0, s, k;
+    uint32_t data, mask;
     int i, bad = 0;
 
     test_name = "playback banks";
@@ -1546,10 +1547,19 @@ static void test_playback_banks(void)
     CHECK(rd_bit(A_SEQ_STATE, 2) == 1, "running in the clock after the trigger");
     CHECK(rd_value(A_START_LO) == (uint32_t)s0, "S0 is the trigger time");
     CHECK(wr(A_PLAY_CTRL, 4) == OKAY, "stop of running playback");
-    CHECK(wr(A_BANK0_ARM, 1) == OKAY && wr(A_PLAY_CTRL, 2) == SLVERR
-          && rd_bit(A_STATUS, HCE_ST_BUSY) == 1, "arm for trigger busy after the stop");
-    run_to(clk + HCE_STOP_BUSY);
-    CHECK(wr(A_PLAY_CTRL, 2) == OKAY, "armed again");
+    k = clk;
+    CHECK(wr(A_BANK0_ARM, 1) == SLVERR && rd_bit(A_STATUS, HCE_ST_BUSY) == 1
+          && rd_bit(A_STATUS, HCE_ST_PROG_ERR) == 0, "bank arming held after the stop");
+    CHECK(wr(A_SCEN + 4, 1) == SLVERR && wr(A_STAGE, 1) == SLVERR && wr(A_PLAY_CTRL, 2) == SLVERR
+          && rd_bit(A_STATUS, HCE_ST_PROG_ERR) == 0, "RAM, staging and arm writes held as busy");
+    CHECK(wr_strobe(A_STAGE, 1, 0x3) == SLVERR, "held ahead of a partial strobe");
+    CHECK(wr(A_COMMIT_CTRL, 0x80000000u) == OKAY && wr(A_PLAY_CTRL, 4) == OKAY
+          && wr(A_IRQ_EN, 0) == OKAY, "cancel, stop and register writes not held");
+    CHECK(rd(A_STAGE, &data, &mask) == OKAY && mask == 0, "staging read undefined in the hold");
+    run_to(k + HCE_STOP_BUSY - 1);
+    CHECK(wr(A_BANK0_ARM, 1) == SLVERR && clk == k + HCE_STOP_BUSY, "held at the last clock");
+    CHECK(wr(A_BANK0_ARM, 1) == OKAY && wr(A_PLAY_CTRL, 2) == OKAY, "armed again");
+    CHECK(rd(A_STAGE, &data, &mask) == OKAY && mask == 0, "staging read undefined while armed");
     run_to(clk + 20);
     CHECK(wr(A_PLAY_CTRL, 4) == OKAY, "stop of armed playback");
     CHECK(wr(A_BANK0_ARM, 1) == OKAY && wr(A_PLAY_CTRL, 2) == OKAY,
