@@ -35,7 +35,7 @@ module hce_top_checker (
 
   // Host path limits of the specification
   localparam int WritesOutstanding = 8;
-  localparam int ReadsOutstanding  = 40;
+  localparam int ReadsOutstanding  = 8;
   localparam int ReadQueueDepth    = 64;
 
   // --------------------------------------------------------------------------
@@ -220,12 +220,13 @@ module hce_top_checker (
       reads_open <= 16'(ReadsOutstanding))
     else $error("more than %0d reads accepted without an R handshake", ReadsOutstanding);
 
-  // Writes wait for a RAM read whose data is not yet in the R queue. Only
+  // Writes and reads wait for a RAM read whose data is not yet ready. Only
   // the oldest read is seen at the ports, so the check is made while it
   // heads the queue.
-  a_ram_read_holds_writes: assert property (@(posedge clk) disable iff (!rst_n)
-      read_waiting && head_is_ram && !s_axi_rvalid |-> !s_axi_awready && !s_axi_wready)
-    else $error("AWREADY or WREADY high while the oldest read, a scenario RAM read, waits for data");
+  a_ram_read_holds_requests: assert property (@(posedge clk) disable iff (!rst_n)
+      read_waiting && head_is_ram && !s_axi_rvalid
+      |-> !s_axi_awready && !s_axi_wready && !s_axi_arready)
+    else $error("AWREADY, WREADY or ARREADY high while the oldest read, a scenario RAM read, waits for data");
 
   // --------------------------------------------------------------------------
   // Interrupt and samples

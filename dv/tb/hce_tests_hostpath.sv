@@ -18,7 +18,7 @@ package hce_tests_hostpath_pkg;
 
   // Host path figures of the specification
   localparam int PATH_WRITES_OUTSTANDING = 8;
-  localparam int PATH_READS_OUTSTANDING  = 40;
+  localparam int PATH_READS_OUTSTANDING  = 8;
   localparam int PATH_STOP_BUSY          = 15;
   localparam int PATH_REGISTER_READ      = 5;
 
