@@ -67,9 +67,10 @@ H2  A refill at one record per 16 clocks left no  high      Rate stated as 128 r
 H3  A cancel decided at acceptance but performed  high      Cancel and stop keep the lead rule, and D  cancel_race
     later could lose to the hand-over of the                plus the hand-over lead fit in
     commit it cancelled                                     COMMIT_LEAD / 4 clocks
-H4  Without a read queue and credit a held        medium    In-order R queue of 40 with registered     read_queue, host_stress
-    RREADY lost responses, and a RAM read could             credit, and AWREADY and WREADY low while
-    pass an earlier write to the same word                  a RAM read is outstanding
+H4  Without a read queue and credit a held        medium    In-order R queue of 8 with registered      read_queue, host_stress
+    RREADY lost responses, and a RAM read could             credit, and AWREADY, WREADY and ARREADY
+    pass an earlier write to the same word                  low from a RAM read's AR handshake until
+                                                            its data is ready
 H5  A handshake completed into skid registers     medium    Ready from registered credit, so the       bready_commit, host_stress
     made acceptance an internal clock, so a                 handshake clock is the acceptance clock
     commit near the lead turned late with the
