@@ -4,6 +4,7 @@
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 BUILD   := build
 SEED    ?= 1

@@ -41,5 +41,10 @@ set_max_transition 320 [current_design]
 # Exceptions
 # ----------------------------------------------------------------------------
 # A unit takes the synchronized reset as an input. Its net is unbuffered until
-# layout builds the reset tree, so it is not timed here.
-set_false_path -from [get_ports rst_n]
+# placement builds the reset tree, so it is not timed here. The layout takes
+# this exception back after placement, so that recovery and removal are timed
+# at sign-off. Units without a reset input skip it.
+set reset_ports [get_ports -quiet rst_n]
+if {[llength $reset_ports] > 0} {
+    set_false_path -from $reset_ports
+}

@@ -1,0 +1,10 @@
+// ============================================================================
+// units.f  Sources of the units laid out
+// ============================================================================
+
+-f rtl/hce_duplex.f
+pnr/rtl/hce_pnr_regs_seq.v
+pnr/rtl/hce_pnr_tap_slice.v
+pnr/rtl/hce_pnr_delay.v
+pnr/rtl/hce_pnr_comb_lane.v
+pnr/rtl/hce_pnr_noise_lane.v

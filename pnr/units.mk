@@ -1,0 +1,40 @@
+# ============================================================================
+# units.mk  Units laid out, their tops and layout settings
+# ============================================================================
+
+# The full-size units are far past the size that one layout run handles, so
+# each is laid out whole or as one of its repeated slices.
+PNR_UNITS               := regs_seq tap_slice delay farrow_lane comb_lane noise_lane
+
+# ----------------------------------------------------------------------------
+# Top module, reset input, macros and core utilization in percent
+# ----------------------------------------------------------------------------
+PNR_TOP_regs_seq        := hce_pnr_regs_seq
+PNR_RESET_regs_seq      := rst_n
+PNR_MACROS_regs_seq     := fakeregfile_128x64
+PNR_UTIL_regs_seq       := 40
+
+PNR_TOP_tap_slice       := hce_pnr_tap_slice
+PNR_RESET_tap_slice     := rst_n
+PNR_MACROS_tap_slice    :=
+PNR_UTIL_tap_slice      := 50
+
+PNR_TOP_delay           := hce_pnr_delay
+PNR_RESET_delay         := rst_n
+PNR_MACROS_delay        := fakeregfile_128x64
+PNR_UTIL_delay          := 40
+
+PNR_TOP_farrow_lane     := hce_farrow_lane
+PNR_RESET_farrow_lane   :=
+PNR_MACROS_farrow_lane  :=
+PNR_UTIL_farrow_lane    := 30
+
+PNR_TOP_comb_lane       := hce_pnr_comb_lane
+PNR_RESET_comb_lane     :=
+PNR_MACROS_comb_lane    :=
+PNR_UTIL_comb_lane      := 50
+
+PNR_TOP_noise_lane      := hce_pnr_noise_lane
+PNR_RESET_noise_lane    := rst_n
+PNR_MACROS_noise_lane   :=
+PNR_UTIL_noise_lane     := 50
