@@ -27,7 +27,10 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 PNR_MACROS                 = $(PNR_MACROS_$(PNR_UNIT))
 export ADDITIONAL_LEFS     = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS     = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO    = 2 2
+
+# The register file macros have over 200 pins on M4 along one edge. A halo
+# of 2 um left the router some 2,000 spacing violations at their pins.
+export MACRO_PLACE_HALO    = 6 6
 export GDS_ALLOW_EMPTY     = fake.*
 
 # ----------------------------------------------------------------------------

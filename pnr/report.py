@@ -91,8 +91,14 @@ def unit_row(unit_dir):
     # The reset exception must be gone from the SDC of every step after
     # placement, and a unit with a reset input must show recovery and removal
     has_reset = re.search(r"^\s*input\s+rst_n\s*;", read(results / "6_final.v"), re.M)
-    for sdc in ("4_cts.sdc", "5_1_grt.sdc", "6_1_fill.sdc", "6_final.sdc"):
-        if RESET_EXCEPTION.search(read(results / sdc)):
+    # The exception must be read in the placement SDC and gone after it
+    for sdc in ("3_place.sdc", "4_cts.sdc", "5_1_grt.sdc", "6_1_fill.sdc", "6_final.sdc"):
+        text = read(results / sdc).replace("\\\n", " ")
+        found = bool(RESET_EXCEPTION.search(text))
+        if sdc == "3_place.sdc":
+            if has_reset and not found:
+                raise ReportError(f"{results / sdc}: no reset exception before the tree")
+        elif found:
             failures.append(f"reset exception in {sdc}")
     if has_reset:
         if signoff["no_reset"] or signoff["untimed"]:
