@@ -28,8 +28,6 @@ PNR_MACROS                 = $(PNR_MACROS_$(PNR_UNIT))
 export ADDITIONAL_LEFS     = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS     = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
-# The register file macros have over 200 pins on M4 along one edge. A halo
-# of 2 um left the router some 2,000 spacing violations at their pins.
 export MACRO_PLACE_HALO    = 6 6
 export GDS_ALLOW_EMPTY     = fake.*
 
@@ -44,5 +42,6 @@ export PLACE_DENSITY       = 0.60
 # ----------------------------------------------------------------------------
 # Hooks
 # ----------------------------------------------------------------------------
+export POST_MACRO_PLACE_TCL  = $(PNR_ROOT)/pnr/place_macros.tcl
 export PRE_CTS_TCL           = $(PNR_ROOT)/pnr/time_reset.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/signoff.tcl

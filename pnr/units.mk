@@ -12,7 +12,7 @@ PNR_UNITS               := regs_seq tap_slice delay farrow_lane comb_lane noise_
 PNR_TOP_regs_seq        := hce_pnr_regs_seq
 PNR_RESET_regs_seq      := rst_n
 PNR_MACROS_regs_seq     := fakeregfile_128x64
-PNR_UTIL_regs_seq       := 40
+PNR_UTIL_regs_seq       := 30
 
 PNR_TOP_tap_slice       := hce_pnr_tap_slice
 PNR_RESET_tap_slice     := rst_n
@@ -22,7 +22,7 @@ PNR_UTIL_tap_slice      := 50
 PNR_TOP_delay           := hce_pnr_delay
 PNR_RESET_delay         := rst_n
 PNR_MACROS_delay        := fakeregfile_128x64
-PNR_UTIL_delay          := 40
+PNR_UTIL_delay          := 25
 
 PNR_TOP_farrow_lane     := hce_farrow_lane
 PNR_RESET_farrow_lane   :=
@@ -38,3 +38,13 @@ PNR_TOP_noise_lane      := hce_pnr_noise_lane
 PNR_RESET_noise_lane    := rst_n
 PNR_MACROS_noise_lane   :=
 PNR_UTIL_noise_lane     := 50
+
+PNR_TOP_noise           := hce_noise
+PNR_RESET_noise         := rst_n
+PNR_MACROS_noise        :=
+PNR_UTIL_noise          := 50
+
+PNR_TOP_combiner        := hce_combiner
+PNR_RESET_combiner      := rst_n
+PNR_MACROS_combiner     :=
+PNR_UTIL_combiner       := 50
