@@ -6,5 +6,3 @@
 pnr/rtl/hce_pnr_regs_seq.v
 pnr/rtl/hce_pnr_tap_slice.v
 pnr/rtl/hce_pnr_delay.v
-pnr/rtl/hce_pnr_comb_lane.v
-pnr/rtl/hce_pnr_noise_lane.v

@@ -2,9 +2,10 @@
 # units.mk  Units laid out, their tops and layout settings
 # ============================================================================
 
-# The full-size units are far past the size that one layout run handles, so
-# each is laid out whole or as one of its repeated slices.
-PNR_UNITS               := regs_seq tap_slice delay farrow_lane comb_lane noise_lane
+# The combiner, noise source and registers with the sequencer are laid out
+# whole. The tap controller, delay memory and Farrow bank are far past the
+# size that one run handles, so one of their repeated slices is laid out.
+PNR_UNITS               := regs_seq tap_slice delay farrow_lane combiner noise
 
 # ----------------------------------------------------------------------------
 # Top module, reset input, macros and core utilization in percent
@@ -28,16 +29,6 @@ PNR_TOP_farrow_lane     := hce_farrow_lane
 PNR_RESET_farrow_lane   :=
 PNR_MACROS_farrow_lane  :=
 PNR_UTIL_farrow_lane    := 30
-
-PNR_TOP_comb_lane       := hce_pnr_comb_lane
-PNR_RESET_comb_lane     :=
-PNR_MACROS_comb_lane    :=
-PNR_UTIL_comb_lane      := 50
-
-PNR_TOP_noise_lane      := hce_pnr_noise_lane
-PNR_RESET_noise_lane    := rst_n
-PNR_MACROS_noise_lane   :=
-PNR_UTIL_noise_lane     := 50
 
 PNR_TOP_noise           := hce_noise
 PNR_RESET_noise         := rst_n
