@@ -40,6 +40,12 @@ export CORE_MARGIN         = 2
 export PLACE_DENSITY       = 0.60
 
 # ----------------------------------------------------------------------------
+# Timing repair
+# ----------------------------------------------------------------------------
+export SETUP_SLACK_MARGIN  = $(PNR_SETUP_MARGIN_$(PNR_UNIT))
+export HOLD_SLACK_MARGIN   = $(PNR_HOLD_MARGIN_$(PNR_UNIT))
+
+# ----------------------------------------------------------------------------
 # Hooks
 # ----------------------------------------------------------------------------
 export POST_MACRO_PLACE_TCL  = $(PNR_ROOT)/pnr/place_macros.tcl

@@ -39,3 +39,8 @@ PNR_TOP_combiner        := hce_combiner
 PNR_RESET_combiner      := rst_n
 PNR_MACROS_combiner     :=
 PNR_UTIL_combiner       := 50
+
+# Repair margins in ps. Without them the combiner met timing after global
+# routing and missed setup by 34 ps and hold by 5 ps after detailed routing.
+PNR_SETUP_MARGIN_combiner := 40
+PNR_HOLD_MARGIN_combiner  := 15
