@@ -25,7 +25,8 @@ pnr:
 	done
 	python3 pnr/report.py $(addprefix $(PNR_BUILD)/,$(PNR_UNITS))
 
-pnr-%: pnr-run-%
+# A static pattern, because make finds no pattern rule for a phony target
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: pnr-run-%
 	python3 pnr/report.py $(PNR_BUILD)/$*
 
 # ----------------------------------------------------------------------------
