@@ -37,13 +37,12 @@ R5  An 8,192-sample ring could not hold an        high      8,192 samples in mac
     8,192-sample response                                   buffer, the whole range readable           delay_mem
 R6  Underrun and lateness depended on the fetch   high      Rules stated in sample times only          commit_late, play_late, unit seq
     timing
-R7  Noise power missed 0.1 dB below 1.9 LSB rms   low       Smallest nonzero level 2 LSB rms, lower    registers (refusal), noise_power,
-                                                            writes refused                             make noise-stats
-R8  Playback cannot be sustained at the burst     low       Sustained rate stated as the refill        play_swaps (fails, known issue),
-    spacing                                                 bound, S_MIN bounds bursts only. The       play_underrun
-                                                            register unit takes a sequencer write
-                                                            every 7 clocks, so the stated rate is not
-                                                            met yet
+R7  Noise power missed 0.1 dB below 1.9 LSB rms   low       Smallest nonzero level 3 LSB rms, lower    registers (refusal), noise_power,
+    and, at 2.0, left less margin than the                  writes refused. The rounding then adds     make noise-stats
+    scatter of a 2^20-sample estimate                       0.040 dB
+R8  Playback cannot be sustained at the burst     low       Sustained rate stated as the refill        play_swaps, play_swaps_fast,
+    spacing                                                 bound, S_MIN bounds bursts only, with the  play_underrun
+                                                            host path pipelined to one write a clock
 C1  A group after a late group passes the         high      A lateness limit that grows by S_MIN on a  play_late, unit seq
     lateness test although its time has gone                late group
 C2  Playback never ends when the last group of a  high      A late group completes at its limit and    play_late, play_underrun, unit seq
