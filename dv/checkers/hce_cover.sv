@@ -28,8 +28,8 @@ module hce_cover (
     seq_pend_mask,
     seq_apply,
     seq_apply_lane,
-    seq_ev_late,
-    seq_ev_busy,
+    host_wr_late,
+    host_wr_busy,
     tc_clamp_ev,
     tap_n,
     comb_sat_i,
@@ -74,8 +74,8 @@ module hce_cover (
   input logic [HCE_TAPS-1:0] seq_pend_mask;
   input logic seq_apply;
   input logic [HCE_LANE_BITS-1:0] seq_apply_lane;
-  input logic seq_ev_late;
-  input logic seq_ev_busy;
+  input logic host_wr_late;
+  input logic host_wr_busy;
   input logic [HCE_TAPS-1:0] tc_clamp_ev;
   input logic [HCE_TAPS*HCE_LANES*N_WIDTH-1:0] tap_n;
   input logic [HCE_OUTPUTS*SAT_WIDTH-1:0] comb_sat_i;
@@ -192,8 +192,8 @@ module hce_cover (
 
       // Refusal events of the write waiting for its response
       if (outstanding.size() != 0) begin
-        if (seq_ev_late) late_seen <= 1'b1;
-        if (seq_ev_busy) busy_seen <= 1'b1;
+        if (host_wr_late) late_seen <= 1'b1;
+        if (host_wr_busy) busy_seen <= 1'b1;
       end
 
       // Outcome at the response
@@ -423,8 +423,8 @@ bind hce_duplex_top hce_cover u_cover (
     .seq_pend_mask  (seq_pend_mask),
     .seq_apply      (seq_apply),
     .seq_apply_lane (seq_apply_lane),
-    .seq_ev_late    (seq_ev_late),
-    .seq_ev_busy    (seq_ev_busy),
+    .host_wr_late    (host_wr_late),
+    .host_wr_busy    (host_wr_busy),
     .tc_clamp_ev    (tc_clamp_ev),
     .tap_n          (u_tap_ctrl.tc_n_s5),
     .comb_sat_i     (comb_sat_i),
