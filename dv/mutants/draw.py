@@ -4,14 +4,17 @@
 # ============================================================================
 """Draws mutant lines with shuf and appends them to dv/mutants/mutants.tsv.
 
-Usage: draw.py --count N --seed S [UNIT=TEST ...] [--lines FILE:RANGES=TEST ...]
+Usage: draw.py --count N --seed S [--kind control|data] [UNIT=TEST ...]
+               [--lines FILE:RANGES=TEST ...]
 
 UNIT is the file stem of an RTL unit (hce_regs covers rtl/hce_regs*.v) and
 TEST the make target that must kill its mutants. --lines restricts the draw to
 line ranges of one file, for example rtl/hce_tap_window.v:56-64,89-105=TEST.
 Half of the lines are drawn from control logic and half from datapath logic,
-and a half that runs short is made up from the other. Rows already in the
-table are kept, and their lines are never drawn again.
+and a half that runs short is made up from the other. --kind draws from one
+class only, to restore the control share after rows have left. Rows already
+in the table are kept, and their lines are never drawn again. New ids
+continue from the highest id in the table.
 """
 
 import argparse
@@ -150,6 +153,7 @@ def main():
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--lines", type=line_ranges, action="append", default=[])
+    parser.add_argument("--kind", choices=["control", "data"])
     parser.add_argument("units", nargs="*")
     args = parser.parse_args()
     if not args.units and not args.lines:
@@ -174,6 +178,8 @@ def main():
         for number, kind, name, pattern, new in candidates(path, lines):
             if (relative, str(number)) in taken:
                 continue
+            if args.kind and kind != args.kind:
+                continue
             pool[kind].append(f"{relative}:{number}:{name}:{test}")
 
     control = shuffled(pool["control"], args.seed) if pool["control"] else []
@@ -182,7 +188,8 @@ def main():
     take_data = min(len(data), args.count - take_control)
     picked = control[:take_control] + data[:take_data]
 
-    next_id = len(existing) + 1
+    # Removed rows leave gaps, and their ids are never given again
+    next_id = max((int(row.split("\t")[0][1:]) for row in existing), default=0) + 1
     rows = []
     for item in picked:
         relative, number, name, test = item.split(":")
