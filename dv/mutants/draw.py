@@ -55,6 +55,7 @@ SKIP = re.compile(r"^\s*(//|input|output|inout|wire|reg|localparam|parameter|"
 # A net declared with its assignment is logic, unless it only sinks unused bits
 # for lint
 NET_ASSIGN = re.compile(r"^\s*wire\b(?!.*\bunused_)[^=;]*?(?<![=!<>])=(?!=)")
+LINT_SINK = re.compile(r"^\s*wire\b[^=;]*\bunused_\w*\s*=")
 # Generate blocks and replication counts are left alone
 SKIP_ANYWHERE = re.compile(r"begin\s*:|\{\s*\(?[\w\s*+-]+\)?\s*\{")
 
@@ -104,10 +105,17 @@ def split_target(code):
 
 def candidates(path, lines=None):
     rows = []
+    in_sink = False
     for number, line in enumerate(path.read_text().splitlines(), 1):
+        code = code_part(line)
+
+        # A lint sink that runs over several lines drives nothing
+        if in_sink or LINT_SINK.match(code):
+            in_sink = ";" not in code
+            continue
+
         if lines is not None and number not in lines:
             continue
-        code = code_part(line)
         if not code.strip() or SKIP_ANYWHERE.search(code):
             continue
         if SKIP.match(code) and not NET_ASSIGN.match(code):
