@@ -25,7 +25,7 @@ PNR_RESET_delay         := rst_n
 PNR_MACROS_delay        := fakeregfile_128x64
 PNR_UTIL_delay          := 25
 
-PNR_TOP_farrow_lane     := hce_farrow_lane
+PNR_TOP_farrow_lane     := hce_pnr_farrow_lane
 PNR_RESET_farrow_lane   :=
 PNR_MACROS_farrow_lane  :=
 PNR_UTIL_farrow_lane    := 30

@@ -94,19 +94,25 @@ module hce_pnr_regs_seq (
   output wire seq_apply;
   output wire [HCE_LANE_BITS-1:0] seq_apply_lane;
 
-  // Sequencer requests and events
+  // Sequencer host port and events
   wire regs_trig;
   wire [HCE_COUNT_WIDTH-1:0] regs_trig_time;
-  wire host_req;
-  wire host_we;
-  wire [HCE_ADDR_WIDTH-1:0] host_addr;
-  wire [HCE_DATA_WIDTH-1:0] host_wdata;
+  wire host_wr_valid;
+  wire [HCE_ADDR_WIDTH-1:0] host_wr_addr;
+  wire [HCE_DATA_WIDTH-1:0] host_wr_data;
+  wire host_rd_valid;
+  wire [HCE_ADDR_WIDTH-1:0] host_rd_addr;
   wire [HCE_COUNT_WIDTH-1:0] host_count;
-  wire host_ack;
-  wire [HCE_DATA_WIDTH-1:0] host_rdata;
-  wire host_err;
+  wire host_wr_err;
+  wire host_wr_late;
+  wire host_wr_busy;
+  wire host_wr_prog_err;
+  wire [1:0] host_wr_bank_free;
+  wire [HCE_DATA_WIDTH-1:0] host_rd_data;
+  wire host_rd_err;
+  wire host_ram_done;
+  wire [HCE_DATA_WIDTH-1:0] host_ram_data;
   wire seq_ev_late;
-  wire seq_ev_busy;
   wire seq_ev_prog_err;
   wire seq_ev_underrun;
   wire seq_ev_commit;
@@ -154,21 +160,27 @@ module hce_pnr_regs_seq (
       .comb_sat_i       (comb_sat_i),
       .comb_sat_q       (comb_sat_q),
       .seq_ev_late      (seq_ev_late),
-      .seq_ev_busy      (seq_ev_busy),
       .seq_ev_prog_err  (seq_ev_prog_err),
       .seq_ev_underrun  (seq_ev_underrun),
       .seq_ev_commit    (seq_ev_commit),
       .seq_ev_bank0_free(seq_ev_bank0_free),
       .seq_ev_bank1_free(seq_ev_bank1_free),
       .seq_ev_play_end  (seq_ev_play_end),
-      .host_req         (host_req),
-      .host_we          (host_we),
-      .host_addr        (host_addr),
-      .host_wdata       (host_wdata),
+      .host_wr_valid    (host_wr_valid),
+      .host_wr_addr     (host_wr_addr),
+      .host_wr_data     (host_wr_data),
+      .host_rd_valid    (host_rd_valid),
+      .host_rd_addr     (host_rd_addr),
       .host_count       (host_count),
-      .host_ack         (host_ack),
-      .host_rdata       (host_rdata),
-      .host_err         (host_err),
+      .host_wr_err      (host_wr_err),
+      .host_wr_late     (host_wr_late),
+      .host_wr_busy     (host_wr_busy),
+      .host_wr_prog_err (host_wr_prog_err),
+      .host_wr_bank_free(host_wr_bank_free),
+      .host_rd_data     (host_rd_data),
+      .host_rd_err      (host_rd_err),
+      .host_ram_done    (host_ram_done),
+      .host_ram_data    (host_ram_data),
       .regs_trig        (regs_trig),
       .regs_trig_time   (regs_trig_time)
   );
@@ -177,14 +189,21 @@ module hce_pnr_regs_seq (
       .clk              (clk),
       .rst_n            (rst_n),
       .regs_count       (regs_count),
-      .host_req         (host_req),
-      .host_we          (host_we),
-      .host_addr        (host_addr),
-      .host_wdata       (host_wdata),
+      .host_wr_valid    (host_wr_valid),
+      .host_wr_addr     (host_wr_addr),
+      .host_wr_data     (host_wr_data),
+      .host_rd_valid    (host_rd_valid),
+      .host_rd_addr     (host_rd_addr),
       .host_count       (host_count),
-      .host_ack         (host_ack),
-      .host_rdata       (host_rdata),
-      .host_err         (host_err),
+      .host_wr_err      (host_wr_err),
+      .host_wr_late     (host_wr_late),
+      .host_wr_busy     (host_wr_busy),
+      .host_wr_prog_err (host_wr_prog_err),
+      .host_wr_bank_free(host_wr_bank_free),
+      .host_rd_data     (host_rd_data),
+      .host_rd_err      (host_rd_err),
+      .host_ram_done    (host_ram_done),
+      .host_ram_data    (host_ram_data),
       .regs_trig        (regs_trig),
       .regs_trig_time   (regs_trig_time),
       .seq_pend_fields  (seq_pend_fields),
@@ -193,7 +212,6 @@ module hce_pnr_regs_seq (
       .seq_apply        (seq_apply),
       .seq_apply_lane   (seq_apply_lane),
       .seq_ev_late      (seq_ev_late),
-      .seq_ev_busy      (seq_ev_busy),
       .seq_ev_prog_err  (seq_ev_prog_err),
       .seq_ev_underrun  (seq_ev_underrun),
       .seq_ev_commit    (seq_ev_commit),
