@@ -3,8 +3,8 @@
 # ============================================================================
 
 # The netlist of `make synth` runs from unknown values with the ASAP7 cell
-# models. The top-port checker fails the run if an AXI valid or ready or irq
-# is unknown once reset is released.
+# models. The port checkers fail the run if an AXI valid or ready, irq or a
+# DAC output is unknown once reset is released.
 GATE_BUILD    = $(BUILD)/gates
 GATE_FILES    = dv/tb/files_duplex_gates.f
 GATE_NETLIST ?= $(BUILD)/synth/$(DUPLEX_TOP)/$(DUPLEX_TOP).v

@@ -3,7 +3,7 @@
 // ============================================================================
 
 // The netlist and the cell models are named by the make target. Only the
-// checker of the top ports is bound, because the unit checkers read nets
+// checkers of the top ports are bound, because the unit checkers read nets
 // that synthesis renames.
 -f rtl/models/models.f
 +incdir+rtl/include
@@ -14,9 +14,11 @@ dv/tb/hce_tests_path.sv
 dv/tb/hce_tests_host.sv
 dv/tb/hce_tests_noise.sv
 dv/tb/hce_tests_play.sv
+dv/tb/hce_tests_hostpath.sv
 dv/tb/tb_duplex.sv
 
-dv/checkers/hce_top_checker.sv
+dv/checkers/hce_axi_checker.sv
+dv/checkers/hce_dac_checker.sv
 dv/checkers/hce_top_bind.sv
 
 dv/model/hce_model.c
