@@ -20,6 +20,8 @@ CORNERS = ("WC", "BC")
 DRC_COUNT = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
 EQ_RESULT = re.compile(r"equivalence exit (\d+)$")
 RESET_EXCEPTION = re.compile(r"set_false_path.*rst_n")
+DEF_UNITS = re.compile(r"^UNITS DISTANCE MICRONS (\d+) ;", re.M)
+DIE_AREA = re.compile(r"^DIEAREA \( (-?\d+) (-?\d+) \) \( (-?\d+) (-?\d+) \) ;", re.M)
 
 
 class ReportError(Exception):
@@ -61,6 +63,18 @@ def parse_signoff(path):
         if key not in result:
             raise ReportError(f"{path}: no {key} line")
     return result
+
+
+def die_size(path):
+    text = read(path)
+    units = DEF_UNITS.search(text)
+    area = DIE_AREA.search(text)
+    if not units or not area:
+        raise ReportError(f"{path}: no die area")
+    scale = int(units[1])
+    width = (int(area[3]) - int(area[1])) / scale
+    height = (int(area[4]) - int(area[2])) / scale
+    return f"{width:.0f} x {height:.0f}"
 
 
 def unit_row(unit_dir):
@@ -125,6 +139,7 @@ def unit_row(unit_dir):
     slack = signoff["slack"]
     row = [
         unit,
+        die_size(results / "6_final.def"),
         f"{signoff['cells']:,}",
         str(signoff["macros"]),
         f"{slack[('WC', 'setup')]:.0f}",
@@ -145,7 +160,7 @@ def main():
     parser.add_argument("units", nargs="+", type=pathlib.Path)
     args = parser.parse_args()
 
-    header = ["Unit", "Cells", "Macros", "WC setup ps", "WC hold ps", "BC setup ps",
+    header = ["Unit", "Die um", "Cells", "Macros", "WC setup ps", "WC hold ps", "BC setup ps",
               "BC hold ps", "Reset recovery, removal ps (WC, BC)", "DRC", "Routed nets",
               "Equivalence", "Result"]
     rows = []
