@@ -25,10 +25,12 @@ PNR_RESET_delay         := rst_n
 PNR_MACROS_delay        := fakeregfile_128x64
 PNR_UTIL_delay          := 25
 
+# The two-input Farrow lane has 6240 pins, which at 30 % utilization exceed
+# the 5184 pin positions of the die edge. At 20 % the die is large enough.
 PNR_TOP_farrow_lane     := hce_pnr_farrow_lane
 PNR_RESET_farrow_lane   :=
 PNR_MACROS_farrow_lane  :=
-PNR_UTIL_farrow_lane    := 30
+PNR_UTIL_farrow_lane    := 20
 
 PNR_TOP_noise           := hce_noise
 PNR_RESET_noise         := rst_n
