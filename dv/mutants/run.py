@@ -29,7 +29,7 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 WORK = ROOT / "build" / "mutants"
 PROOFS = ROOT / "formal" / "mutants"
-COPY_ITEMS = ["Makefile", "rtl", "dv", "tools", "lint", "formal", "syn"]
+COPY_ITEMS = ["Makefile", "rtl", "dv", "tools", "lint", "formal", "syn", "pnr"]
 WALL_LIMIT = 900
 
 
