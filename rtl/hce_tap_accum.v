@@ -150,13 +150,11 @@ module hce_tap_accum #(
   // that no stage holds a whole carry chain. The operands hold still while
   // the record is pending.
   localparam SUMS = 9;
-  localparam HALF = LEAD_WIDTH / 2;
   localparam LW = LEAD_WIDTH;
 
   wire [      SUMS*LW-1:0] sum_a;
   wire [      SUMS*LW-1:0] sum_b;
-  reg  [SUMS*(HALF+1)-1:0] sum_low_q;
-  reg  [      SUMS*LW-1:0] sum_q;
+  wire  [      SUMS*LW-1:0] sum_q;
 
   wire [   STEP_WIDTH-1:0] next_rate3_q;
   wire [           LW-1:0] next_rate5_q;
@@ -192,20 +190,15 @@ module hce_tap_accum #(
     widen(next_x2)
   };
 
-  genvar i;
-  generate
-    for (i = 0; i < SUMS; i = i + 1) begin : g_sum
-      wire [LW-1:0] a = sum_a[i*LW+:LW];
-      wire [LW-1:0] b = sum_b[i*LW+:LW];
-      wire [HALF:0] low = sum_low_q[i*(HALF+1)+:HALF+1];
-      wire [LW-HALF-1:0] carry = {{(LW - HALF - 1) {1'b0}}, low[HALF]};
-
-      always @(posedge clk) begin
-        sum_low_q[i*(HALF+1)+:HALF+1] <= {1'b0, a[HALF-1:0]} + {1'b0, b[HALF-1:0]};
-        sum_q[i*LW+:LW]               <= {a[LW-1:HALF] + b[LW-1:HALF] + carry, low[HALF-1:0]};
-      end
-    end
-  endgenerate
+  hce_tap_split_add #(
+      .WIDTH(LW),
+      .COUNT(SUMS)
+  ) u_sums (
+      .clk      (clk),
+      .add_a    (sum_a),
+      .add_b    (sum_b),
+      .add_sum_q(sum_q)
+  );
 
   // 3 R' settles first and feeds 7 R' and R + 3 R'
   assign next_rate3_q = sum_q[0*LW+:STEP_WIDTH];

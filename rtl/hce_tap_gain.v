@@ -96,12 +96,10 @@ module hce_tap_gain (
   // the record waits in the queue.
   localparam SUMS = 10;
   wire [AW-1:0] target_level = {target_q, {FRAC_DROP{1'b0}}};
-  localparam HALF = AW / 2;
 
   wire [SUMS*AW-1:0] sum_a;
   wire [SUMS*AW-1:0] sum_b;
-  reg [SUMS*(HALF+1)-1:0] sum_low_q;
-  reg [SUMS*AW-1:0] sum_q;
+  wire [SUMS*AW-1:0] sum_q;
 
   wire [AW-1:0] next_step3_q;
   wire [AW-1:0] step_1_1_q;
@@ -125,20 +123,15 @@ module hce_tap_gain (
     times2(rec_step)
   };
 
-  genvar i;
-  generate
-    for (i = 0; i < SUMS; i = i + 1) begin : g_sum
-      wire [AW-1:0] a = sum_a[i*AW+:AW];
-      wire [AW-1:0] b = sum_b[i*AW+:AW];
-      wire [HALF:0] low = sum_low_q[i*(HALF+1)+:HALF+1];
-      wire [AW-HALF-1:0] carry = {{(AW - HALF - 1) {1'b0}}, low[HALF]};
-
-      always @(posedge clk) begin
-        sum_low_q[i*(HALF+1)+:HALF+1] <= {1'b0, a[HALF-1:0]} + {1'b0, b[HALF-1:0]};
-        sum_q[i*AW+:AW]               <= {a[AW-1:HALF] + b[AW-1:HALF] + carry, low[HALF-1:0]};
-      end
-    end
-  endgenerate
+  hce_tap_split_add #(
+      .WIDTH(AW),
+      .COUNT(SUMS)
+  ) u_sums (
+      .clk      (clk),
+      .add_a    (sum_a),
+      .add_b    (sum_b),
+      .add_sum_q(sum_q)
+  );
 
   // 3 ST' settles first and feeds ST + 3 ST'
   assign next_step3_q = sum_q[0*AW+:AW];

@@ -80,12 +80,10 @@ module hce_tap_nco (
   // that no stage holds a whole carry chain. The operands hold still while
   // the record waits in the queue.
   localparam SUMS = 10;
-  localparam HALF = PW / 2;
 
   wire [SUMS*PW-1:0] sum_a;
   wire [SUMS*PW-1:0] sum_b;
-  reg [SUMS*(HALF+1)-1:0] sum_low_q;
-  reg [SUMS*PW-1:0] sum_q;
+  wire [SUMS*PW-1:0] sum_q;
 
   wire [PW-1:0] rec_freq3_q;
   wire [PW-1:0] step_1_1_q;
@@ -109,20 +107,15 @@ module hce_tap_nco (
     times2(rec_freq)
   };
 
-  genvar i;
-  generate
-    for (i = 0; i < SUMS; i = i + 1) begin : g_sum
-      wire [PW-1:0] a = sum_a[i*PW+:PW];
-      wire [PW-1:0] b = sum_b[i*PW+:PW];
-      wire [HALF:0] low = sum_low_q[i*(HALF+1)+:HALF+1];
-      wire [PW-HALF-1:0] carry = {{(PW - HALF - 1) {1'b0}}, low[HALF]};
-
-      always @(posedge clk) begin
-        sum_low_q[i*(HALF+1)+:HALF+1] <= {1'b0, a[HALF-1:0]} + {1'b0, b[HALF-1:0]};
-        sum_q[i*PW+:PW]               <= {a[PW-1:HALF] + b[PW-1:HALF] + carry, low[HALF-1:0]};
-      end
-    end
-  endgenerate
+  hce_tap_split_add #(
+      .WIDTH(PW),
+      .COUNT(SUMS)
+  ) u_sums (
+      .clk      (clk),
+      .add_a    (sum_a),
+      .add_b    (sum_b),
+      .add_sum_q(sum_q)
+  );
 
   // 3 F' of the record settles first and feeds F + 3 F'
   assign rec_freq3_q = sum_q[0*PW+:PW];

@@ -4,6 +4,7 @@
 +incdir+rtl/include
 rtl/hce_tap_pipe.v
 rtl/hce_tap_dsum.v
+rtl/hce_tap_split_add.v
 rtl/hce_tap_trig.v
 rtl/hce_tap_rotate.v
 rtl/hce_tap_gain.v
