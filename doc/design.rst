@@ -376,23 +376,53 @@ Stage   Work
 ======  ===========================================================
 1       block select, coarse window shift by ``offset[5:2]``
 2       fine shift by ``offset[1:0]``, pair sums and differences
-3       constant products, summed in two groups of alternate pairs
-4       group sum, rounding to b(m)
-5, 6    Horner step m = 3: partial products of h and u, then their
-        sum with b(3)
+3       coefficient digit terms of each order reduced to two
+        carry-save rows
+4       row sum, rounding to b(m)
+5, 6    Horner step m = 3: partial products of h and u reduced to
+        two carry-save rows, then their sum with b(3)
 7, 8    Horner step m = 2
 9, 10   Horner step m = 1
 11, 12  Horner step m = 0, ``fb_y`` registered
 ======  ===========================================================
 
-Each product h * u is split at fraction bit 8 into two 18 x 8 products,
-P = h * u[15:8] and L = h * u[7:0], so that no stage holds a whole 18 x 16
-multiply. The first clock of a step registers P[25:8], L[25:16] and the
-2-bit carry of ``P[7:0] + L[15:8] + 2^7``, and the second adds them to b(m).
-The low 8 bits of L never reach the rounded result. In a bank of two inputs
-the second input takes its own copy of the fraction at each step. The lane
-has no padding: HCE_LAT_FARROW must equal its 12 stages, and elaboration
-fails otherwise.
+Each coefficient is taken in canonical signed digits, which are found from
+the table during elaboration. A nonzero digit adds the pair value shifted to
+the digit, with its sign bit inverted so that the term needs no sign
+extension, and a digit of -1 adds the complement instead. The offsets that
+this leaves and the rounding constant form one constant term. An order has
+16 to 28 terms, and stage 3 reduces them in carry-save form (hce_csa,
+modulo 2^30) to two 30-bit rows. Stage 4 holds the only carry-propagate add
+of the subfilter.
+
+Each product h * u is taken as 16 partial products, h * u[j] shifted by j,
+the one of u[15] with weight -2^15. Their sign offsets and the rounding
+constant 2^15 form one more row. The first clock of a step reduces the 17
+rows to two in carry-save form modulo 2^34. The second clock adds b(m) at
+bit 16 with one carry-save level, adds the two rows and registers bits 33 to
+16 as the new h. No clock holds both a multiply and its carry-propagate add.
+In a bank of two inputs the second input takes its own copy of the fraction
+at each step. The lane has no padding: HCE_LAT_FARROW must equal its 12
+stages, and elaboration fails otherwise.
+
+The two-input lane (hce_pnr_farrow_lane) was synthesized alone at the ASAP7
+slow corner with
+``make synth SYNTH_TOP=hce_pnr_farrow_lane SYNTH_F=dv/unit/farrow_bank/rtl.f
+SYNTH_SDC=syn/hce_unit.sdc SYNTH_UNITS=""``. It meets the 2,222 ps clock
+without relaxing it, and its worst path is the stage 4 row sum. The results
+are listed in the following table.
+
+=====================================  ===========
+Figure                                 Value
+=====================================  ===========
+Worst slack, timing report             +380 ps
+Worst slack, layout estimate           +358 ps
+Worst slack, Horner steps              +636 ps
+Worst slack, border input              +711 ps
+Cells                                  35,854
+Registers                              4,876
+Area                                   5,269 um2
+=====================================  ===========
 
 hce_combiner
 ------------
