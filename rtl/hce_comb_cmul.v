@@ -6,34 +6,31 @@ module hce_comb_cmul (
     clk,
     coef,
     sample,
-    low_i,
-    high_i,
-    low_q,
-    high_q
+    parts_i,
+    parts_q
 );
 
   `include "hce_params.vh"
 
-  localparam PRODUCT_WIDTH = HCE_COEF_WIDTH + HCE_INTERP_WIDTH;
-  localparam LOW_WIDTH = HCE_INTERP_WIDTH / 2;
-  localparam HIGH_WIDTH = HCE_INTERP_WIDTH - LOW_WIDTH;
-  localparam LOW_PART = HCE_COEF_WIDTH + LOW_WIDTH;
-  localparam HIGH_PART = PRODUCT_WIDTH - LOW_WIDTH;
+  localparam PARTS = 3;
+  localparam PART_WIDTH = HCE_INTERP_WIDTH / PARTS;
+  localparam TOP_BASE = (PARTS - 1) * PART_WIDTH;
+  localparam TOP_WIDTH = HCE_INTERP_WIDTH - TOP_BASE;
+  localparam PROD_WIDTH = HCE_COEF_WIDTH + PART_WIDTH;
+  localparam FIELD_WIDTH = PROD_WIDTH + 1;
 
   input wire clk;
   input wire [2*HCE_COEF_WIDTH-1:0] coef;
   input wire [2*HCE_INTERP_WIDTH-1:0] sample;
-  output reg signed [LOW_PART:0] low_i;
-  output reg signed [HIGH_PART:0] high_i;
-  output reg signed [LOW_PART:0] low_q;
-  output reg signed [HIGH_PART:0] high_q;
+  output wire [PARTS*FIELD_WIDTH-1:0] parts_i;
+  output wire [PARTS*FIELD_WIDTH-1:0] parts_q;
 
   // ---------------------------------------------------------------------------
   // Stage 1: operands
   // ---------------------------------------------------------------------------
   // The operands are registered again at the unit border, because the
-  // registers that drive them sit in other units and each operand feeds four
-  // partial products.
+  // registers that drive them sit in other units and each operand feeds
+  // twelve partial products.
   reg signed [  HCE_COEF_WIDTH-1:0] coef_i_s1;
   reg signed [  HCE_COEF_WIDTH-1:0] coef_q_s1;
   reg signed [HCE_INTERP_WIDTH-1:0] sample_i_s1;
@@ -47,55 +44,56 @@ module hce_comb_cmul (
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: partial products
+  // Stages 2 and 3: partial products, then real and imaginary fields
   // ---------------------------------------------------------------------------
-  // Each 18 x 18 product is taken as two 18 x 9 parts, split at sample bit 9.
-  // The low part takes the sample field as unsigned.
-  wire signed [LOW_WIDTH:0] sample_i_low = {1'b0, sample_i_s1[LOW_WIDTH-1:0]};
-  wire signed [LOW_WIDTH:0] sample_q_low = {1'b0, sample_q_s1[LOW_WIDTH-1:0]};
-  wire signed [HIGH_WIDTH-1:0] sample_i_high = sample_i_s1[HCE_INTERP_WIDTH-1:LOW_WIDTH];
-  wire signed [HIGH_WIDTH-1:0] sample_q_high = sample_q_s1[HCE_INTERP_WIDTH-1:LOW_WIDTH];
+  // Each 18 x 18 product is taken as three 18 x 6 parts, split at sample
+  // bits 6 and 12. Only the top sample field carries the sign. The fields of
+  // a part are summed apart and joined in the tree, 6 bits apart.
+  genvar p;
+  generate
+    for (p = 0; p < PARTS; p = p + 1) begin : g_part
+      wire signed [PART_WIDTH:0] field_i;
+      wire signed [PART_WIDTH:0] field_q;
 
-  reg signed [LOW_PART-1:0] part_ii_low_s2;
-  reg signed [LOW_PART-1:0] part_qq_low_s2;
-  reg signed [LOW_PART-1:0] part_iq_low_s2;
-  reg signed [LOW_PART-1:0] part_qi_low_s2;
-  reg signed [HIGH_PART-1:0] part_ii_high_s2;
-  reg signed [HIGH_PART-1:0] part_qq_high_s2;
-  reg signed [HIGH_PART-1:0] part_iq_high_s2;
-  reg signed [HIGH_PART-1:0] part_qi_high_s2;
+      if (p == PARTS - 1) begin : g_top
+        wire signed [TOP_WIDTH-1:0] top_i = sample_i_s1[HCE_INTERP_WIDTH-1:TOP_BASE];
+        wire signed [TOP_WIDTH-1:0] top_q = sample_q_s1[HCE_INTERP_WIDTH-1:TOP_BASE];
 
-  always @(posedge clk) begin
-    part_ii_low_s2  <= coef_i_s1 * sample_i_low;
-    part_qq_low_s2  <= coef_q_s1 * sample_q_low;
-    part_iq_low_s2  <= coef_i_s1 * sample_q_low;
-    part_qi_low_s2  <= coef_q_s1 * sample_i_low;
-    part_ii_high_s2 <= coef_i_s1 * sample_i_high;
-    part_qq_high_s2 <= coef_q_s1 * sample_q_high;
-    part_iq_high_s2 <= coef_i_s1 * sample_q_high;
-    part_qi_high_s2 <= coef_q_s1 * sample_i_high;
-  end
+        assign field_i = top_i;
+        assign field_q = top_q;
+      end else begin : g_low
+        assign field_i = {1'b0, sample_i_s1[p*PART_WIDTH+:PART_WIDTH]};
+        assign field_q = {1'b0, sample_q_s1[p*PART_WIDTH+:PART_WIDTH]};
+      end
 
-  // ---------------------------------------------------------------------------
-  // Stage 3: real and imaginary parts, low and high fields apart
-  // ---------------------------------------------------------------------------
-  // The low and high fields are summed apart and joined in the tree, which
-  // takes the high field 9 bits up. This keeps the carry chain here at 28
-  // bits instead of 37.
-  wire signed [LOW_PART:0] ii_low = {part_ii_low_s2[LOW_PART-1], part_ii_low_s2};
-  wire signed [LOW_PART:0] qq_low = {part_qq_low_s2[LOW_PART-1], part_qq_low_s2};
-  wire signed [LOW_PART:0] iq_low = {part_iq_low_s2[LOW_PART-1], part_iq_low_s2};
-  wire signed [LOW_PART:0] qi_low = {part_qi_low_s2[LOW_PART-1], part_qi_low_s2};
-  wire signed [HIGH_PART:0] ii_high = {part_ii_high_s2[HIGH_PART-1], part_ii_high_s2};
-  wire signed [HIGH_PART:0] qq_high = {part_qq_high_s2[HIGH_PART-1], part_qq_high_s2};
-  wire signed [HIGH_PART:0] iq_high = {part_iq_high_s2[HIGH_PART-1], part_iq_high_s2};
-  wire signed [HIGH_PART:0] qi_high = {part_qi_high_s2[HIGH_PART-1], part_qi_high_s2};
+      reg signed [PROD_WIDTH-1:0] part_ii_s2;
+      reg signed [PROD_WIDTH-1:0] part_qq_s2;
+      reg signed [PROD_WIDTH-1:0] part_iq_s2;
+      reg signed [PROD_WIDTH-1:0] part_qi_s2;
 
-  always @(posedge clk) begin
-    low_i  <= ii_low - qq_low;
-    high_i <= ii_high - qq_high;
-    low_q  <= iq_low + qi_low;
-    high_q <= iq_high + qi_high;
-  end
+      always @(posedge clk) begin
+        part_ii_s2 <= coef_i_s1 * field_i;
+        part_qq_s2 <= coef_q_s1 * field_q;
+        part_iq_s2 <= coef_i_s1 * field_q;
+        part_qi_s2 <= coef_q_s1 * field_i;
+      end
+
+      wire signed [FIELD_WIDTH-1:0] ii = {part_ii_s2[PROD_WIDTH-1], part_ii_s2};
+      wire signed [FIELD_WIDTH-1:0] qq = {part_qq_s2[PROD_WIDTH-1], part_qq_s2};
+      wire signed [FIELD_WIDTH-1:0] iq = {part_iq_s2[PROD_WIDTH-1], part_iq_s2};
+      wire signed [FIELD_WIDTH-1:0] qi = {part_qi_s2[PROD_WIDTH-1], part_qi_s2};
+
+      reg [FIELD_WIDTH-1:0] real_s3;
+      reg [FIELD_WIDTH-1:0] imag_s3;
+
+      always @(posedge clk) begin
+        real_s3 <= ii - qq;
+        imag_s3 <= iq + qi;
+      end
+
+      assign parts_i[p*FIELD_WIDTH+:FIELD_WIDTH] = real_s3;
+      assign parts_q[p*FIELD_WIDTH+:FIELD_WIDTH] = imag_s3;
+    end
+  endgenerate
 
 endmodule

@@ -4,25 +4,22 @@
 
 module hce_comb_tree (
     clk,
-    lows,
-    highs,
+    fields,
     sum
 );
 
   `include "hce_params.vh"
 
-  localparam LOW_WIDTH = HCE_INTERP_WIDTH / 2;
-  localparam LOW_FIELD = HCE_COEF_WIDTH + LOW_WIDTH + 1;
-  localparam HIGH_FIELD = HCE_COEF_WIDTH + HCE_INTERP_WIDTH - LOW_WIDTH + 1;
+  localparam PARTS = 3;
+  localparam PART_WIDTH = HCE_INTERP_WIDTH / PARTS;
+  localparam FIELD_WIDTH = HCE_COEF_WIDTH + PART_WIDTH + 1;
+  localparam TERMS = HCE_TAPS * PARTS;
   localparam SUM_WIDTH = HCE_COEF_WIDTH + HCE_INTERP_WIDTH + 4;
-  localparam LOW_PAD = SUM_WIDTH - LOW_FIELD;
-  localparam HIGH_PAD = SUM_WIDTH - HIGH_FIELD - LOW_WIDTH;
   localparam SPLIT = SUM_WIDTH / 2;
   localparam UPPER = SUM_WIDTH - SPLIT;
 
   input wire clk;
-  input wire [HCE_TAPS*LOW_FIELD-1:0] lows;
-  input wire [HCE_TAPS*HIGH_FIELD-1:0] highs;
+  input wire [TERMS*FIELD_WIDTH-1:0] fields;
   output wire signed [SUM_WIDTH-1:0] sum;
 
   // Every tap product lies within +-2^35, so the sum of 12 fits 40 bits
@@ -30,20 +27,28 @@ module hce_comb_tree (
   // modulo 2^40 and is exact for that reason.
 
   // ---------------------------------------------------------------------------
-  // Stage 4: carry-save reduction of 24 fields to 2
+  // Stage 4: carry-save reduction of 36 fields to 2
   // ---------------------------------------------------------------------------
-  wire [2*HCE_TAPS*SUM_WIDTH-1:0] fields;
+  wire [TERMS*SUM_WIDTH-1:0] terms;
 
   genvar t;
+  genvar p;
   generate
     for (t = 0; t < HCE_TAPS; t = t + 1) begin : g_tap
-      wire [LOW_FIELD-1:0] low = lows[t*LOW_FIELD+:LOW_FIELD];
-      wire [HIGH_FIELD-1:0] high = highs[t*HIGH_FIELD+:HIGH_FIELD];
+      for (p = 0; p < PARTS; p = p + 1) begin : g_part
+        localparam INDEX = t * PARTS + p;
+        localparam PAD = SUM_WIDTH - FIELD_WIDTH - p * PART_WIDTH;
 
-      assign fields[(2*t)*SUM_WIDTH+:SUM_WIDTH] = {{LOW_PAD{low[LOW_FIELD-1]}}, low};
-      assign fields[(2*t+1)*SUM_WIDTH+:SUM_WIDTH] = {
-        {HIGH_PAD{high[HIGH_FIELD-1]}}, high, {LOW_WIDTH{1'b0}}
-      };
+        wire [FIELD_WIDTH-1:0] field = fields[INDEX*FIELD_WIDTH+:FIELD_WIDTH];
+
+        if (p == 0) begin : g_base
+          assign terms[INDEX*SUM_WIDTH+:SUM_WIDTH] = {{PAD{field[FIELD_WIDTH-1]}}, field};
+        end else begin : g_shift
+          assign terms[INDEX*SUM_WIDTH+:SUM_WIDTH] = {
+            {PAD{field[FIELD_WIDTH-1]}}, field, {(p * PART_WIDTH) {1'b0}}
+          };
+        end
+      end
     end
   endgenerate
 
@@ -51,11 +56,11 @@ module hce_comb_tree (
 
   hce_csa #(
       .WIDTH     (SUM_WIDTH),
-      .INPUTS    (2 * HCE_TAPS),
+      .INPUTS    (TERMS),
       .OUTPUTS   (2),
       .END_AROUND(0)
   ) u_csa (
-      .terms(fields),
+      .terms(terms),
       .sums (pair)
   );
 

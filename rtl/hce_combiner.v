@@ -22,9 +22,10 @@ module hce_combiner (
   `include "hce_params.vh"
 
   localparam ELEMENTS = HCE_TAPS * HCE_LANES;
-  localparam LOW_WIDTH = HCE_INTERP_WIDTH / 2;
-  localparam LOW_FIELD = HCE_COEF_WIDTH + LOW_WIDTH + 1;
-  localparam HIGH_FIELD = HCE_COEF_WIDTH + HCE_INTERP_WIDTH - LOW_WIDTH + 1;
+  localparam PARTS = 3;
+  localparam PART_WIDTH = HCE_INTERP_WIDTH / PARTS;
+  localparam FIELD_WIDTH = HCE_COEF_WIDTH + PART_WIDTH + 1;
+  localparam TAP_FIELDS = PARTS * FIELD_WIDTH;
   localparam SUM_WIDTH = HCE_COEF_WIDTH + HCE_INTERP_WIDTH + 4;
   localparam NOISE_ROUND_WIDTH = HCE_NOISE_WIDTH + 1;
   localparam VALUE_WIDTH = SUM_WIDTH + HCE_ATT_WIDTH + 1 - HCE_OUT_SHIFT;
@@ -54,10 +55,8 @@ module hce_combiner (
   // Stages 1 to 3: tap products
   // ---------------------------------------------------------------------------
   // Fields are regrouped lane-major here so that each tree takes one slice.
-  wire [ELEMENTS*LOW_FIELD-1:0] low_i_s3;
-  wire [ELEMENTS*HIGH_FIELD-1:0] high_i_s3;
-  wire [ELEMENTS*LOW_FIELD-1:0] low_q_s3;
-  wire [ELEMENTS*HIGH_FIELD-1:0] high_q_s3;
+  wire [ELEMENTS*TAP_FIELDS-1:0] parts_i_s3;
+  wire [ELEMENTS*TAP_FIELDS-1:0] parts_q_s3;
 
   genvar t;
   genvar k;
@@ -68,13 +67,11 @@ module hce_combiner (
         localparam TARGET = k * HCE_TAPS + t;
 
         hce_comb_cmul u_cmul (
-            .clk   (clk),
-            .coef  (tc_coef[SOURCE*2*HCE_COEF_WIDTH+:2*HCE_COEF_WIDTH]),
-            .sample(fb_y[SOURCE*2*HCE_INTERP_WIDTH+:2*HCE_INTERP_WIDTH]),
-            .low_i (low_i_s3[TARGET*LOW_FIELD+:LOW_FIELD]),
-            .high_i(high_i_s3[TARGET*HIGH_FIELD+:HIGH_FIELD]),
-            .low_q (low_q_s3[TARGET*LOW_FIELD+:LOW_FIELD]),
-            .high_q(high_q_s3[TARGET*HIGH_FIELD+:HIGH_FIELD])
+            .clk    (clk),
+            .coef   (tc_coef[SOURCE*2*HCE_COEF_WIDTH+:2*HCE_COEF_WIDTH]),
+            .sample (fb_y[SOURCE*2*HCE_INTERP_WIDTH+:2*HCE_INTERP_WIDTH]),
+            .parts_i(parts_i_s3[TARGET*TAP_FIELDS+:TAP_FIELDS]),
+            .parts_q(parts_q_s3[TARGET*TAP_FIELDS+:TAP_FIELDS])
         );
       end
     end
@@ -147,17 +144,15 @@ module hce_combiner (
       wire signed [SUM_WIDTH-1:0] sum_q_s6;
 
       hce_comb_tree u_tree_i (
-          .clk  (clk),
-          .lows (low_i_s3[k*HCE_TAPS*LOW_FIELD+:HCE_TAPS*LOW_FIELD]),
-          .highs(high_i_s3[k*HCE_TAPS*HIGH_FIELD+:HCE_TAPS*HIGH_FIELD]),
-          .sum  (sum_i_s6)
+          .clk   (clk),
+          .fields(parts_i_s3[k*HCE_TAPS*TAP_FIELDS+:HCE_TAPS*TAP_FIELDS]),
+          .sum   (sum_i_s6)
       );
 
       hce_comb_tree u_tree_q (
-          .clk  (clk),
-          .lows (low_q_s3[k*HCE_TAPS*LOW_FIELD+:HCE_TAPS*LOW_FIELD]),
-          .highs(high_q_s3[k*HCE_TAPS*HIGH_FIELD+:HCE_TAPS*HIGH_FIELD]),
-          .sum  (sum_q_s6)
+          .clk   (clk),
+          .fields(parts_q_s3[k*HCE_TAPS*TAP_FIELDS+:HCE_TAPS*TAP_FIELDS]),
+          .sum   (sum_q_s6)
       );
 
       hce_comb_scale u_scale_i (
