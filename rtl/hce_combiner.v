@@ -80,8 +80,6 @@ module hce_combiner (
   // ---------------------------------------------------------------------------
   // Noise with the rounding constant
   // ---------------------------------------------------------------------------
-  reg [HCE_LANES*NOISE_ROUND_WIDTH-1:0] noise_round_i_s6;
-  reg [HCE_LANES*NOISE_ROUND_WIDTH-1:0] noise_round_q_s6;
   reg [HCE_LANES*NOISE_ROUND_WIDTH-1:0] noise_round_i_s7;
   reg [HCE_LANES*NOISE_ROUND_WIDTH-1:0] noise_round_q_s7;
 
@@ -91,18 +89,13 @@ module hce_combiner (
       wire [HCE_NOISE_WIDTH-1:0] lane_q = noise_q[k*HCE_NOISE_WIDTH+:HCE_NOISE_WIDTH];
 
       always @(posedge clk) begin
-        noise_round_i_s6[k*NOISE_ROUND_WIDTH+:NOISE_ROUND_WIDTH] <=
+        noise_round_i_s7[k*NOISE_ROUND_WIDTH+:NOISE_ROUND_WIDTH] <=
             {lane_i[HCE_NOISE_WIDTH-1], lane_i} + NOISE_ROUND;
-        noise_round_q_s6[k*NOISE_ROUND_WIDTH+:NOISE_ROUND_WIDTH] <=
+        noise_round_q_s7[k*NOISE_ROUND_WIDTH+:NOISE_ROUND_WIDTH] <=
             {lane_q[HCE_NOISE_WIDTH-1], lane_q} + NOISE_ROUND;
       end
     end
   endgenerate
-
-  always @(posedge clk) begin
-    noise_round_i_s7 <= noise_round_i_s6;
-    noise_round_q_s7 <= noise_round_q_s6;
-  end
 
   // ---------------------------------------------------------------------------
   // Output settings
