@@ -1,40 +1,49 @@
 // ============================================================================
-// hce_comb_cmul.v  Complex product of one tap and lane
+// hce_comb_cmul.v  Complex product of one tap and lane, carry-save
 // ============================================================================
 
 module hce_comb_cmul (
     clk,
     coef,
     sample,
-    parts_i,
-    parts_q
+    pair_i,
+    pair_q
 );
 
   `include "hce_params.vh"
 
-  localparam PARTS = 3;
-  localparam PART_WIDTH = HCE_INTERP_WIDTH / PARTS;
-  localparam TOP_BASE = (PARTS - 1) * PART_WIDTH;
-  localparam TOP_WIDTH = HCE_INTERP_WIDTH - TOP_BASE;
-  localparam PROD_WIDTH = HCE_COEF_WIDTH + PART_WIDTH;
-  localparam FIELD_WIDTH = PROD_WIDTH + 1;
+  localparam A_WIDTH = HCE_COEF_WIDTH;
+  localparam B_WIDTH = HCE_INTERP_WIDTH;
+  localparam ROWS = 2 * B_WIDTH;
+  localparam TERMS = 6;
+  localparam ROW_WIDTH = A_WIDTH + B_WIDTH + 1;
+  localparam SUM_WIDTH = HCE_COEF_WIDTH + HCE_INTERP_WIDTH + 4;
+
+  // Each row holds A_WIDTH bits of the coefficient, with the top bit
+  // complemented, and the rows of a subtracted term are complemented whole.
+  // The constants this leaves add up to -(2^A - 1)(2^B - 1) for the real part
+  // and one more for the imaginary part, and enter as one more term.
+  localparam [SUM_WIDTH-1:0] A_MAX = {{(SUM_WIDTH - A_WIDTH) {1'b0}}, {A_WIDTH{1'b1}}};
+  localparam [SUM_WIDTH-1:0] B_MAX = {{(SUM_WIDTH - B_WIDTH) {1'b0}}, {B_WIDTH{1'b1}}};
+  localparam [SUM_WIDTH-1:0] REAL_FIX = {SUM_WIDTH{1'b0}} - A_MAX * B_MAX;
+  localparam [SUM_WIDTH-1:0] IMAG_FIX = REAL_FIX + 1'b1;
 
   input wire clk;
   input wire [2*HCE_COEF_WIDTH-1:0] coef;
   input wire [2*HCE_INTERP_WIDTH-1:0] sample;
-  output wire [PARTS*FIELD_WIDTH-1:0] parts_i;
-  output wire [PARTS*FIELD_WIDTH-1:0] parts_q;
+  output wire [2*SUM_WIDTH-1:0] pair_i;
+  output wire [2*SUM_WIDTH-1:0] pair_q;
 
   // ---------------------------------------------------------------------------
   // Stage 1: operands
   // ---------------------------------------------------------------------------
   // The operands are registered again at the unit border, because the
-  // registers that drive them sit in other units and each operand feeds
-  // twelve partial products.
-  reg signed [  HCE_COEF_WIDTH-1:0] coef_i_s1;
-  reg signed [  HCE_COEF_WIDTH-1:0] coef_q_s1;
-  reg signed [HCE_INTERP_WIDTH-1:0] sample_i_s1;
-  reg signed [HCE_INTERP_WIDTH-1:0] sample_q_s1;
+  // registers that drive them sit in other units and each operand bit feeds
+  // 36 partial product bits.
+  reg [A_WIDTH-1:0] coef_i_s1;
+  reg [A_WIDTH-1:0] coef_q_s1;
+  reg [B_WIDTH-1:0] sample_i_s1;
+  reg [B_WIDTH-1:0] sample_q_s1;
 
   always @(posedge clk) begin
     coef_i_s1   <= coef[HCE_COEF_WIDTH-1:0];
@@ -44,56 +53,132 @@ module hce_comb_cmul (
   end
 
   // ---------------------------------------------------------------------------
-  // Stages 2 and 3: partial products, then real and imaginary fields
+  // Stage 2: partial product rows, carry-save reduction of 36 to 6
   // ---------------------------------------------------------------------------
-  // Each 18 x 18 product is taken as three 18 x 6 parts, split at sample
-  // bits 6 and 12. Only the top sample field carries the sign. The fields of
-  // a part are summed apart and joined in the tree, 6 bits apart.
-  genvar p;
+  // The real part is cI yI - cQ yQ and the imaginary part cI yQ + cQ yI. The
+  // rows stay non-negative and sum below 2^37, so no carry is lost.
+  wire [ROWS*ROW_WIDTH-1:0] rows_i;
+  wire [ROWS*ROW_WIDTH-1:0] rows_q;
+
+  genvar j;
   generate
-    for (p = 0; p < PARTS; p = p + 1) begin : g_part
-      wire signed [PART_WIDTH:0] field_i;
-      wire signed [PART_WIDTH:0] field_q;
+    for (j = 0; j < B_WIDTH; j = j + 1) begin : g_row
+      localparam TOP = (j == B_WIDTH - 1);
 
-      if (p == PARTS - 1) begin : g_top
-        wire signed [TOP_WIDTH-1:0] top_i = sample_i_s1[HCE_INTERP_WIDTH-1:TOP_BASE];
-        wire signed [TOP_WIDTH-1:0] top_q = sample_q_s1[HCE_INTERP_WIDTH-1:TOP_BASE];
+      wire [A_WIDTH-1:0] ii = {
+        ~(coef_i_s1[A_WIDTH-1] & sample_i_s1[j]),
+        coef_i_s1[A_WIDTH-2:0] & {(A_WIDTH - 1) {sample_i_s1[j]}}
+      };
+      wire [A_WIDTH-1:0] qq = {
+        ~(coef_q_s1[A_WIDTH-1] & sample_q_s1[j]),
+        coef_q_s1[A_WIDTH-2:0] & {(A_WIDTH - 1) {sample_q_s1[j]}}
+      };
+      wire [A_WIDTH-1:0] iq = {
+        ~(coef_i_s1[A_WIDTH-1] & sample_q_s1[j]),
+        coef_i_s1[A_WIDTH-2:0] & {(A_WIDTH - 1) {sample_q_s1[j]}}
+      };
+      wire [A_WIDTH-1:0] qi = {
+        ~(coef_q_s1[A_WIDTH-1] & sample_i_s1[j]),
+        coef_q_s1[A_WIDTH-2:0] & {(A_WIDTH - 1) {sample_i_s1[j]}}
+      };
 
-        assign field_i = top_i;
-        assign field_q = top_q;
-      end else begin : g_low
-        assign field_i = {1'b0, sample_i_s1[p*PART_WIDTH+:PART_WIDTH]};
-        assign field_q = {1'b0, sample_q_s1[p*PART_WIDTH+:PART_WIDTH]};
-      end
+      // The top sample bit weighs -2^17, so its row is subtracted
+      wire [A_WIDTH-1:0] ii_row = TOP ? ~ii : ii;
+      wire [A_WIDTH-1:0] qq_row = TOP ? qq : ~qq;
+      wire [A_WIDTH-1:0] iq_row = TOP ? ~iq : iq;
+      wire [A_WIDTH-1:0] qi_row = TOP ? ~qi : qi;
 
-      reg signed [PROD_WIDTH-1:0] part_ii_s2;
-      reg signed [PROD_WIDTH-1:0] part_qq_s2;
-      reg signed [PROD_WIDTH-1:0] part_iq_s2;
-      reg signed [PROD_WIDTH-1:0] part_qi_s2;
-
-      always @(posedge clk) begin
-        part_ii_s2 <= coef_i_s1 * field_i;
-        part_qq_s2 <= coef_q_s1 * field_q;
-        part_iq_s2 <= coef_i_s1 * field_q;
-        part_qi_s2 <= coef_q_s1 * field_i;
-      end
-
-      wire signed [FIELD_WIDTH-1:0] ii = {part_ii_s2[PROD_WIDTH-1], part_ii_s2};
-      wire signed [FIELD_WIDTH-1:0] qq = {part_qq_s2[PROD_WIDTH-1], part_qq_s2};
-      wire signed [FIELD_WIDTH-1:0] iq = {part_iq_s2[PROD_WIDTH-1], part_iq_s2};
-      wire signed [FIELD_WIDTH-1:0] qi = {part_qi_s2[PROD_WIDTH-1], part_qi_s2};
-
-      reg [FIELD_WIDTH-1:0] real_s3;
-      reg [FIELD_WIDTH-1:0] imag_s3;
-
-      always @(posedge clk) begin
-        real_s3 <= ii - qq;
-        imag_s3 <= iq + qi;
-      end
-
-      assign parts_i[p*FIELD_WIDTH+:FIELD_WIDTH] = real_s3;
-      assign parts_q[p*FIELD_WIDTH+:FIELD_WIDTH] = imag_s3;
+      assign rows_i[(2*j)*ROW_WIDTH+:ROW_WIDTH] = {{(ROW_WIDTH - A_WIDTH) {1'b0}}, ii_row} << j;
+      assign rows_i[(2*j+1)*ROW_WIDTH+:ROW_WIDTH] = {{(ROW_WIDTH - A_WIDTH) {1'b0}}, qq_row} << j;
+      assign rows_q[(2*j)*ROW_WIDTH+:ROW_WIDTH] = {{(ROW_WIDTH - A_WIDTH) {1'b0}}, iq_row} << j;
+      assign rows_q[(2*j+1)*ROW_WIDTH+:ROW_WIDTH] = {{(ROW_WIDTH - A_WIDTH) {1'b0}}, qi_row} << j;
     end
   endgenerate
+
+  wire [TERMS*ROW_WIDTH-1:0] terms_i;
+  wire [TERMS*ROW_WIDTH-1:0] terms_q;
+
+  hce_csa #(
+      .WIDTH     (ROW_WIDTH),
+      .INPUTS    (ROWS),
+      .OUTPUTS   (TERMS),
+      .END_AROUND(0)
+  ) u_csa_i (
+      .terms(rows_i),
+      .sums (terms_i)
+  );
+
+  hce_csa #(
+      .WIDTH     (ROW_WIDTH),
+      .INPUTS    (ROWS),
+      .OUTPUTS   (TERMS),
+      .END_AROUND(0)
+  ) u_csa_q (
+      .terms(rows_q),
+      .sums (terms_q)
+  );
+
+  reg [TERMS*ROW_WIDTH-1:0] terms_i_s2;
+  reg [TERMS*ROW_WIDTH-1:0] terms_q_s2;
+
+  always @(posedge clk) begin
+    terms_i_s2 <= terms_i;
+    terms_q_s2 <= terms_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: carry-save reduction with the constant to 2, modulo 2^40
+  // ---------------------------------------------------------------------------
+  wire [(TERMS+1)*SUM_WIDTH-1:0] wide_i;
+  wire [(TERMS+1)*SUM_WIDTH-1:0] wide_q;
+
+  genvar t;
+  generate
+    for (t = 0; t < TERMS; t = t + 1) begin : g_term
+      assign wide_i[t*SUM_WIDTH+:SUM_WIDTH] = {
+        {(SUM_WIDTH - ROW_WIDTH) {1'b0}}, terms_i_s2[t*ROW_WIDTH+:ROW_WIDTH]
+      };
+      assign wide_q[t*SUM_WIDTH+:SUM_WIDTH] = {
+        {(SUM_WIDTH - ROW_WIDTH) {1'b0}}, terms_q_s2[t*ROW_WIDTH+:ROW_WIDTH]
+      };
+    end
+  endgenerate
+
+  assign wide_i[TERMS*SUM_WIDTH+:SUM_WIDTH] = REAL_FIX;
+  assign wide_q[TERMS*SUM_WIDTH+:SUM_WIDTH] = IMAG_FIX;
+
+  wire [2*SUM_WIDTH-1:0] pair_i_d;
+  wire [2*SUM_WIDTH-1:0] pair_q_d;
+
+  hce_csa #(
+      .WIDTH     (SUM_WIDTH),
+      .INPUTS    (TERMS + 1),
+      .OUTPUTS   (2),
+      .END_AROUND(0)
+  ) u_fix_i (
+      .terms(wide_i),
+      .sums (pair_i_d)
+  );
+
+  hce_csa #(
+      .WIDTH     (SUM_WIDTH),
+      .INPUTS    (TERMS + 1),
+      .OUTPUTS   (2),
+      .END_AROUND(0)
+  ) u_fix_q (
+      .terms(wide_q),
+      .sums (pair_q_d)
+  );
+
+  reg [2*SUM_WIDTH-1:0] pair_i_s3;
+  reg [2*SUM_WIDTH-1:0] pair_q_s3;
+
+  always @(posedge clk) begin
+    pair_i_s3 <= pair_i_d;
+    pair_q_s3 <= pair_q_d;
+  end
+
+  assign pair_i = pair_i_s3;
+  assign pair_q = pair_q_s3;
 
 endmodule

@@ -4,54 +4,28 @@
 
 module hce_comb_tree (
     clk,
-    fields,
+    pairs,
     sum
 );
 
   `include "hce_params.vh"
 
-  localparam PARTS = 3;
-  localparam PART_WIDTH = HCE_INTERP_WIDTH / PARTS;
-  localparam FIELD_WIDTH = HCE_COEF_WIDTH + PART_WIDTH + 1;
-  localparam TERMS = HCE_TAPS * PARTS;
+  localparam TERMS = 2 * HCE_TAPS;
   localparam SUM_WIDTH = HCE_COEF_WIDTH + HCE_INTERP_WIDTH + 4;
   localparam SPLIT = SUM_WIDTH / 2;
   localparam UPPER = SUM_WIDTH - SPLIT;
 
   input wire clk;
-  input wire [TERMS*FIELD_WIDTH-1:0] fields;
+  input wire [TERMS*SUM_WIDTH-1:0] pairs;
   output wire signed [SUM_WIDTH-1:0] sum;
 
   // Every tap product lies within +-2^35, so the sum of 12 fits 40 bits
-  // although the usual bound asks for 41. The reduction below is taken
-  // modulo 2^40 and is exact for that reason.
+  // although the usual bound asks for 41. The pairs and the reduction below
+  // are taken modulo 2^40 and are exact for that reason.
 
   // ---------------------------------------------------------------------------
-  // Stage 4: carry-save reduction of 36 fields to 2
+  // Stage 4: carry-save reduction of 24 vectors to 2
   // ---------------------------------------------------------------------------
-  wire [TERMS*SUM_WIDTH-1:0] terms;
-
-  genvar t;
-  genvar p;
-  generate
-    for (t = 0; t < HCE_TAPS; t = t + 1) begin : g_tap
-      for (p = 0; p < PARTS; p = p + 1) begin : g_part
-        localparam INDEX = t * PARTS + p;
-        localparam PAD = SUM_WIDTH - FIELD_WIDTH - p * PART_WIDTH;
-
-        wire [FIELD_WIDTH-1:0] field = fields[INDEX*FIELD_WIDTH+:FIELD_WIDTH];
-
-        if (p == 0) begin : g_base
-          assign terms[INDEX*SUM_WIDTH+:SUM_WIDTH] = {{PAD{field[FIELD_WIDTH-1]}}, field};
-        end else begin : g_shift
-          assign terms[INDEX*SUM_WIDTH+:SUM_WIDTH] = {
-            {PAD{field[FIELD_WIDTH-1]}}, field, {(p * PART_WIDTH) {1'b0}}
-          };
-        end
-      end
-    end
-  endgenerate
-
   wire [2*SUM_WIDTH-1:0] pair;
 
   hce_csa #(
@@ -60,7 +34,7 @@ module hce_comb_tree (
       .OUTPUTS   (2),
       .END_AROUND(0)
   ) u_csa (
-      .terms(terms),
+      .terms(pairs),
       .sums (pair)
   );
 

@@ -22,11 +22,8 @@ module hce_combiner (
   `include "hce_params.vh"
 
   localparam ELEMENTS = HCE_TAPS * HCE_LANES;
-  localparam PARTS = 3;
-  localparam PART_WIDTH = HCE_INTERP_WIDTH / PARTS;
-  localparam FIELD_WIDTH = HCE_COEF_WIDTH + PART_WIDTH + 1;
-  localparam TAP_FIELDS = PARTS * FIELD_WIDTH;
   localparam SUM_WIDTH = HCE_COEF_WIDTH + HCE_INTERP_WIDTH + 4;
+  localparam TAP_FIELDS = 2 * SUM_WIDTH;
   localparam NOISE_ROUND_WIDTH = HCE_NOISE_WIDTH + 1;
   localparam VALUE_WIDTH = SUM_WIDTH + HCE_ATT_WIDTH + 1 - HCE_OUT_SHIFT;
   localparam WAKE_WIDTH = $clog2(HCE_LATENCY + 1);
@@ -55,8 +52,8 @@ module hce_combiner (
   // Stages 1 to 3: tap products
   // ---------------------------------------------------------------------------
   // Fields are regrouped lane-major here so that each tree takes one slice.
-  wire [ELEMENTS*TAP_FIELDS-1:0] parts_i_s3;
-  wire [ELEMENTS*TAP_FIELDS-1:0] parts_q_s3;
+  wire [ELEMENTS*TAP_FIELDS-1:0] pairs_i_s3;
+  wire [ELEMENTS*TAP_FIELDS-1:0] pairs_q_s3;
 
   genvar t;
   genvar k;
@@ -70,8 +67,8 @@ module hce_combiner (
             .clk    (clk),
             .coef   (tc_coef[SOURCE*2*HCE_COEF_WIDTH+:2*HCE_COEF_WIDTH]),
             .sample (fb_y[SOURCE*2*HCE_INTERP_WIDTH+:2*HCE_INTERP_WIDTH]),
-            .parts_i(parts_i_s3[TARGET*TAP_FIELDS+:TAP_FIELDS]),
-            .parts_q(parts_q_s3[TARGET*TAP_FIELDS+:TAP_FIELDS])
+            .pair_i (pairs_i_s3[TARGET*TAP_FIELDS+:TAP_FIELDS]),
+            .pair_q (pairs_q_s3[TARGET*TAP_FIELDS+:TAP_FIELDS])
         );
       end
     end
@@ -137,15 +134,15 @@ module hce_combiner (
       wire signed [SUM_WIDTH-1:0] sum_q_s6;
 
       hce_comb_tree u_tree_i (
-          .clk   (clk),
-          .fields(parts_i_s3[k*HCE_TAPS*TAP_FIELDS+:HCE_TAPS*TAP_FIELDS]),
-          .sum   (sum_i_s6)
+          .clk  (clk),
+          .pairs(pairs_i_s3[k*HCE_TAPS*TAP_FIELDS+:HCE_TAPS*TAP_FIELDS]),
+          .sum  (sum_i_s6)
       );
 
       hce_comb_tree u_tree_q (
-          .clk   (clk),
-          .fields(parts_q_s3[k*HCE_TAPS*TAP_FIELDS+:HCE_TAPS*TAP_FIELDS]),
-          .sum   (sum_q_s6)
+          .clk  (clk),
+          .pairs(pairs_q_s3[k*HCE_TAPS*TAP_FIELDS+:HCE_TAPS*TAP_FIELDS]),
+          .sum  (sum_q_s6)
       );
 
       hce_comb_scale u_scale_i (
