@@ -67,25 +67,34 @@ module hce_noise_gauss (
   endfunction
 
   // ==========================================================================
-  // Stage 1: Z = X + Y 2^32
+  // Stage 1: Z = X + Y 2^32, both upper halves
   // ==========================================================================
-  // The 32-bit add is a carry select on two 16-bit halves to fit one clock.
+  // The 32-bit add is a carry select on two 16-bit halves. The choice is
+  // registered and made in stage 2, so that the synthesis cannot merge the
+  // halves back into one carry chain.
   wire [31:0] x_high = lcg[63:32];
   wire [HALF:0] z_low = {1'b0, x_high[HALF-1:0]} + {1'b0, mrg[HALF-1:0]};
   wire [HALF-1:0] z_high_0 = x_high[31:HALF] + {1'b0, mrg[30:HALF]};
   wire [HALF-1:0] z_high_1 = x_high[31:HALF] + {1'b0, mrg[30:HALF]} + 1'b1;
 
-  reg [63:0] z_s1;
+  reg [HALF-1:0] z_high_0_s1;
+  reg [HALF-1:0] z_high_1_s1;
+  reg z_carry_s1;
+  reg [HALF+31:0] z_low_s1;
 
   always @(posedge clk) begin
-    z_s1 <= {z_low[HALF] ? z_high_1 : z_high_0, z_low[HALF-1:0], lcg[31:0]};
+    z_high_0_s1 <= z_high_0;
+    z_high_1_s1 <= z_high_1;
+    z_carry_s1  <= z_low[HALF];
+    z_low_s1    <= {z_low[HALF-1:0], lcg[31:0]};
   end
 
   // ==========================================================================
   // Stage 2: leading zeros of U and the bits below the leading one
   // ==========================================================================
   // Only the segment and position bits are kept, the rest of U is dropped.
-  wire [U_WIDTH-1:0] u = z_s1[U_WIDTH-1:0];
+  wire [63:0] z = {z_carry_s1 ? z_high_1_s1 : z_high_0_s1, z_low_s1};
+  wire [U_WIDTH-1:0] u = z[U_WIDTH-1:0];
   wire [LZ_WIDTH-1:0] zeros = leading_zeros(u);
   /* verilator lint_off UNUSEDSIGNAL */
   wire [U_WIDTH-1:0] aligned = u << zeros;
@@ -100,7 +109,7 @@ module hce_noise_gauss (
     zeros_s2    <= zeros;
     segment_s2  <= aligned[U_WIDTH-2-:SEG_BITS];
     position_s2 <= aligned[U_WIDTH-2-SEG_BITS-:POS_BITS];
-    sign_s2     <= z_s1[63];
+    sign_s2     <= z[63];
   end
 
   // ==========================================================================
