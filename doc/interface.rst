@@ -926,40 +926,41 @@ Each sequence has a start output clock m0. In output clock m >= m0, lane k
 (k = 0 to 3) uses the noise value of index ``8 * (m - m0) + 2 * k`` for I and
 ``8 * (m - m0) + 2 * k + 1`` for Q. The combiner takes these samples with the
 word of output clock m, and the DAC word carrying them is launched at
-E(m + 34).
+E(m + L).
 
 Reset and reseed
 ~~~~~~~~~~~~~~~~
 
-Reset starts a sequence from the seed reset values with m0 = 499, and every
-output clock before it has nu = 0. This is the same as a reseed accepted at
-clock k = -3.
+Reset starts a sequence from the seed reset values with m0 = 533 - L, and
+every output clock before it has nu = 0. This is the same as a reseed accepted
+at clock k = -3.
 
 A write of one to NOISE_CTRL bit 0 accepted at clock k is a reseed. It
 restarts the sequence from the seed registers as they are after every write
-accepted before clock k, with ``m0 = k + 502``. Output clocks before m0 keep
-the previous sequence, so the noise has no gap. A reseed accepted at clock k'
-with ``k < k' <= k + 513`` cancels the reseed at k, and only the later one
-takes effect. A write to the seed registers without a reseed changes nothing.
+accepted before clock k, with ``m0 = k + 536 - L``, so that its first DAC
+word is launched at E(k + 536). Output clocks before m0 keep the previous
+sequence, so the noise has no gap. A reseed accepted at clock k' with
+``k < k' <= k + 513`` cancels the reseed at k, and only the later one takes
+effect. A write to the seed registers without a reseed changes nothing.
 
 Level changes
 ~~~~~~~~~~~~~
 
 A write to NOISE_LEVEL accepted at clock k applies to every output clock
-``m >= k - 20``, which is every DAC word launched at E(k + 14) and later. All
-eight samples of an output clock use one level.
+``m >= k + 14 - L``, which is every DAC word launched at E(k + 14) and later.
+All eight samples of an output clock use one level.
 
 The timing rules are summarized in the following table.
 
 ==========================================  ===================================
 Event                                       Effect
 ==========================================  ===================================
-Reset                                       nu = 0 before output clock 499,
-                                            sequence from the reset seed from
-                                            output clock 499
+Reset                                       nu = 0 before output clock
+                                            533 - L, sequence from the reset
+                                            seed from output clock 533 - L
 Reseed accepted at clock k                  New sequence from output clock
-                                            k + 502
+                                            k + 536 - L
 Reseed at k' after a reseed at k,           The reseed at k is cancelled
 k < k' <= k + 513
-NOISE_LEVEL write accepted at clock k       Output clocks k - 20 and later
+NOISE_LEVEL write accepted at clock k       Output clocks k + 14 - L and later
 ==========================================  ===================================

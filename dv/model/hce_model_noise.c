@@ -110,8 +110,8 @@ void hce_noise_reset(void)
     }
 }
 
-/* The start of a reseed lies at least 502 clocks ahead and the cancel window
- * closes at 513, both before the model computes that output clock, so a
+/* The start of a reseed is launched at E(k + 536) and the cancel window
+ * closes at k + 513, before the model computes that output clock, so a
  * cancelled start is always still queued. */
 void hce_noise_reseed(int output, int64_t clock)
 {

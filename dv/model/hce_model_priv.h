@@ -236,10 +236,12 @@ struct hce_sequencer {
 /* ----------------------------------------------------------------------------
  * Noise source
  * ---------------------------------------------------------------------------- */
+/* A reseed at clock k first reaches the DAC word launched at E(k + 536) and a
+ * level write at k the word launched at E(k + 14), whatever the latency. */
 #define HCE_NOISE_RESET_CLOCK (-3)
-#define HCE_NOISE_START_LAG   502
+#define HCE_NOISE_START_LAG   (536 - HCE_LATENCY)
 #define HCE_NOISE_CANCEL      513
-#define HCE_NOISE_LEVEL_LEAD  20
+#define HCE_NOISE_LEVEL_LEAD  (HCE_LATENCY - 14)
 #define HCE_NOISE_QUEUE       32
 
 struct hce_noise_gen {
