@@ -88,9 +88,9 @@ module hce_comb_cmul (
       wire [A_WIDTH-1:0] iq_row = TOP ? ~iq : iq;
       wire [A_WIDTH-1:0] qi_row = TOP ? ~qi : qi;
 
-      assign rows_i[(2*j)*ROW_WIDTH+:ROW_WIDTH] = {{(ROW_WIDTH - A_WIDTH) {1'b0}}, ii_row} << j;
+      assign rows_i[(2*j)*ROW_WIDTH+:ROW_WIDTH]   = {{(ROW_WIDTH - A_WIDTH) {1'b0}}, ii_row} << j;
       assign rows_i[(2*j+1)*ROW_WIDTH+:ROW_WIDTH] = {{(ROW_WIDTH - A_WIDTH) {1'b0}}, qq_row} << j;
-      assign rows_q[(2*j)*ROW_WIDTH+:ROW_WIDTH] = {{(ROW_WIDTH - A_WIDTH) {1'b0}}, iq_row} << j;
+      assign rows_q[(2*j)*ROW_WIDTH+:ROW_WIDTH]   = {{(ROW_WIDTH - A_WIDTH) {1'b0}}, iq_row} << j;
       assign rows_q[(2*j+1)*ROW_WIDTH+:ROW_WIDTH] = {{(ROW_WIDTH - A_WIDTH) {1'b0}}, qi_row} << j;
     end
   endgenerate

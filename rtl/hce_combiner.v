@@ -64,11 +64,11 @@ module hce_combiner (
         localparam TARGET = k * HCE_TAPS + t;
 
         hce_comb_cmul u_cmul (
-            .clk    (clk),
-            .coef   (tc_coef[SOURCE*2*HCE_COEF_WIDTH+:2*HCE_COEF_WIDTH]),
-            .sample (fb_y[SOURCE*2*HCE_INTERP_WIDTH+:2*HCE_INTERP_WIDTH]),
-            .pair_i (pairs_i_s3[TARGET*TAP_FIELDS+:TAP_FIELDS]),
-            .pair_q (pairs_q_s3[TARGET*TAP_FIELDS+:TAP_FIELDS])
+            .clk   (clk),
+            .coef  (tc_coef[SOURCE*2*HCE_COEF_WIDTH+:2*HCE_COEF_WIDTH]),
+            .sample(fb_y[SOURCE*2*HCE_INTERP_WIDTH+:2*HCE_INTERP_WIDTH]),
+            .pair_i(pairs_i_s3[TARGET*TAP_FIELDS+:TAP_FIELDS]),
+            .pair_q(pairs_q_s3[TARGET*TAP_FIELDS+:TAP_FIELDS])
         );
       end
     end
