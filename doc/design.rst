@@ -399,21 +399,26 @@ hce_combiner
 
 hce_combiner serves one output. It takes ``fb_y`` and ``tc_coef`` at
 E(m + 23) and the noise samples ``noise_i`` and ``noise_q`` (4 x 24 bits) at
-E(m + 28), and registers the DAC word at E(m + 34). An attenuation or format
+E(m + 29), and registers the DAC word at E(m + 34). An attenuation or format
 value first sampled from hce_regs at E(k + 3) applies to the DAC word launched
 at E(k + 8). It owns the saturation counters, cleared by ``regs_sat_clear``,
 and pulses ``comb_sat_ev`` on any saturation. The counts leave the unit from
 their own output registers, one clock behind the counters. It holds its
 outputs at zero until E(HCE_LATENCY) with a reset counter.
 
-No stage holds an add wider than 29 bits. Each 18 x 18 product is taken as two
-18 x 9 parts, split at sample bit 9, and the low and high fields of the real
-and imaginary parts are summed apart. The 24 fields of a lane and component
-(the high fields 9 bits up) are reduced in carry-save form modulo 2^40, which
-is exact because every tap product lies within +-2^35. The attenuation is
-taken as five 8 x 16 products, and these are reduced with the noise term in
-carry-save form. The carry-save levels are those of the noise source
-(hce_csa). Each of the eight scale units samples its own copy of ATT.
+No stage holds both a multiply and an add, and no add is wider than 29 bits.
+A coefficient product is formed as 18 partial product rows, one for each
+sample bit, each holding the coefficient with its sign bit complemented. The
+row of the sample sign bit and every row of cQ yQ are complemented whole, so
+that the rows are non-negative, and the constants this leaves add up to
+-(2^18 - 1)^2 for the real part and one more for the imaginary part. The 36
+rows of each part are reduced in carry-save form to 6 vectors in stage 2, and
+with the constant to a pair modulo 2^40 in stage 3. The 24 vectors of a lane
+and component are reduced to 2 in stage 4, which is exact because every tap
+product lies within +-2^35. The attenuation is formed the same way, as 16
+rows of the sum and a constant, and the 6 vectors left are reduced with the
+noise term. The carry-save levels are those of the noise source (hce_csa).
+Each of the eight scale units samples its own copy of ATT.
 
 The stages are listed in the following table.
 
@@ -421,35 +426,41 @@ The stages are listed in the following table.
 Stage   Work
 ======  ===========================================================
 1       ``fb_y`` and ``tc_coef`` registered at the unit border
-2       partial products, each 18 x 18 product as two 18 x 9 parts
-3       low and high fields of the real and imaginary parts
-4       carry-save reduction of 24 fields to 2
+2       partial product rows of the real and imaginary parts,
+        carry-save reduction of 36 rows to 6
+3       carry-save reduction with the constant to a pair
+4       carry-save reduction of 24 vectors to 2
 5       add of sum bits 19 to 0
 6       add of sum bits 39 to 20 with the low carry, beside which
-        the noise (with the rounding constant), ATT and OUT_CTRL are
-        sampled
-7       attenuation as five 8 x 16 products
-8       carry-save reduction of the products and the noise term to 2,
-        carry out of the 29 dropped bits
+        ATT and OUT_CTRL are sampled
+7       attenuation as 16 rows and a constant, carry-save reduction
+        to 6, beside which the noise is taken with the rounding
+        constant
+8       carry-save reduction of the 6 vectors and the noise term to
+        2, carry out of the 29 dropped bits
 9       add of value bits 13 to 0 with that carry
 10      add of value bits 27 to 14 with the low carry
 11      saturation, format, DAC word and saturation flags
 ======  ===========================================================
 
 The unit synthesized alone at the ASAP7 slow corner (``make synth`` with
-``SYNTH_TOP=hce_combiner``, ``SYNTH_UNITS=""`` and ``syn/hce_unit.sdc``)
-meets the 2,222 ps clock by the layout estimate. Every endpoint that fails in
-the timing report is a stage 2 partial product. The results are listed in
+``SYNTH_TOP=hce_combiner``, ``SYNTH_UNITS=""``, ``SYNTH_THREADS=2`` and
+``syn/hce_unit.sdc``) meets the 2,222 ps clock in the timing report and by the
+layout estimate, without relaxing it. The worst internal path is the
+saturation counter increment, the worst datapath path the stage 6 add, and
+the worst path from a port the noise into stage 7. The results are listed in
 the following table.
 
 =====================================  ===========
 Figure                                 Value
 =====================================  ===========
-Worst slack, timing report             -249 ps
-Worst slack, layout estimate           +15 ps
-Cells                                  168,623
-Registers                              23,348
-Area                                   25,421 um2
+Worst slack, timing report             +415 ps
+Worst slack, stage 6 add               +533 ps
+Worst slack, from or to a port         +1,163 ps
+Worst slack, layout estimate           +515 ps
+Cells                                  216,554
+Registers                              28,044
+Area                                   31,433 um2
 =====================================  ===========
 
 hce_noise
@@ -458,7 +469,7 @@ hce_noise
 hce_noise serves one output (parameter ``OUTPUT_INDEX``). It takes
 ``regs_noise_level``, ``regs_noise_reseed`` and ``regs_seed`` from hce_regs
 and registers ``noise_i`` and ``noise_q`` (lane k at ``[24k +: 24]``) for
-output clock m at E(m + 28). Each lane of the LCG is a ring of 4 registers
+output clock m at E(m + 29). Each lane of the LCG is a ring of 4 registers
 that leaps 32 values a clock, and each lane of the MRG a ring of 8 registers
 that computes a block of 8 values from the block 8 clocks earlier. A restart
 fills the rings from the seed through two serial step engines, which is why a
@@ -473,8 +484,13 @@ the carry out of bit 30 wrapped to bit 0, and only the last pair is added.
 Modulo 2^64 the carry out of bit 63 is dropped and each complemented term is
 corrected by a constant. The transform forms r tt as C1 tt + h tt, which
 equals the specification's (C1 + h) tt exactly, so C1 tt is taken beside C2 tt
-and the add of C1 and h is never made. Each MRG lane keeps its own copy of the
-five history values and each scale lane its own copy of the level.
+and the add of C1 and h is never made. The products C2 tt, C1 tt and h tt are
+formed by hce_noise_product as one row for each bit of tt, with the sign bit
+of the other factor complemented, and a constant row, reduced in carry-save
+form. Each product is added a stage after its rows. h tt is kept as a pair
+modulo 2^40 and reduced with C0 2^14 + C1 tt before the last add. Each MRG
+lane keeps its own copy of the five history values and each scale lane its own
+copy of the level.
 
 The stages of one lane are listed in the following table. The step engines
 of the restart use the same step modules.
@@ -494,14 +510,17 @@ LCG step     1      shifted terms and constant, carry-save reduction to 2
              2      add of bits 21 to 0
              3      add of bits 42 to 22
              4      add of bits 63 to 43, ring value or loaded value
-Transform    1      Z = X + Y 2^32, carry select on 16-bit halves
-             2      leading zeros of U, bits below the leading one
+Transform    1      Z = X + Y 2^32, low half and both upper halves
+             2      upper half chosen, leading zeros of U, bits below the
+                    leading one
              3      table entry
-             4      C2 tt and C1 tt, each as two parts split at tt bit 8
-             5      h and C1 tt
-             6      h tt as two parts, C0 2^14 + C1 tt from bit 14 up
-             7      h tt, carry out of the bits below 2^14
-             8      y and G
+             4      rows of C2 tt and C1 tt, carry-save reduction to 6
+             5      carry-save reduction to 2
+             6      h and C1 tt
+             7      rows of h tt reduced to 2, C0 2^14 + C1 tt from bit 14 up
+             8      carry-save sum of h tt and C0 2^14 + C1 tt, carry out of
+                    the bits below 2^14
+             9      y and G
 Scale        0      copy of NOISE_LEVEL
              1      G M as 16 rows, carry-save reduction to 2
              2      add of bits 17 to 0
@@ -513,19 +532,27 @@ Scale        0      copy of NOISE_LEVEL
 The MRG and LCG loops are exactly 8 and 4 stages deep, because the leap
 constants of ``rtl/include/hce_noise_table.vh`` are made for those depths.
 A level sampled into the scale at E(x) applies to the noise registered at
-E(x + 5).
+E(x + 5). NOISE_LEVEL passes one shared register in hce_noise before the
+lane copies. This matches the ninth transform stage, so that a level write
+still reaches the DAC words given by the interface specification.
 
 The unit synthesized alone at the ASAP7 slow corner (``make synth`` with
-``SYNTH_TOP=hce_noise`` and ``syn/hce_unit.sdc``) meets the 2,222 ps clock.
-The results are listed in the following table.
+``SYNTH_TOP=hce_noise``, ``SYNTH_UNITS=""``, ``SYNTH_THREADS=2`` and
+``syn/hce_unit.sdc``) meets the 2,222 ps clock in the timing report and by the
+layout estimate, without relaxing it. The worst internal path is transform
+stage 2, from the registered carry of Z to the position bits, and the worst
+path from a port is the reseed input into the restart engine. The results are
+listed in the following table.
 
 =====================================  ===========
 Figure                                 Value
 =====================================  ===========
-Worst slack, timing report             +53 ps
-Worst slack, layout estimate           +68 ps
-Cells                                  105,637
-Registers                              17,727
+Worst slack, timing report             +191 ps
+Worst slack, from or to a port         +1,116 ps
+Worst slack, layout estimate           +303 ps
+Cells                                  109,687
+Registers                              20,060
+Area                                   16,449 um2
 =====================================  ===========
 
 hce_ram_1r1w
