@@ -2,6 +2,7 @@
 // files.f  Sources of the tap controller unit testbench
 // ============================================================================
 +incdir+rtl/include
+rtl/hce_csa.v
 rtl/hce_tap_pipe.v
 rtl/hce_tap_dsum.v
 rtl/hce_tap_split_add.v
