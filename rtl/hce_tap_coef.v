@@ -47,7 +47,7 @@ module hce_tap_coef #(
   // Pipeline edges after the loops
   localparam SWITCH_EDGE = 24;
   localparam PHASE_EDGE = 25;
-  localparam GAIN_EDGE = 24;
+  localparam GAIN_EDGE = 25;
   localparam ROTATE_GAIN_EDGE = 26;
   localparam ENABLE_EDGE = 30;
 
@@ -156,8 +156,8 @@ module hce_tap_coef #(
   // Phase and gain loops
   // ==========================================================================
   wire [HCE_LANES*PO-1:0] phase_s25;
-  wire [HCE_LANES*GW-1:0] gain_i_s24;
-  wire [HCE_LANES*GW-1:0] gain_q_s24;
+  wire [HCE_LANES*GW-1:0] gain_i_s25;
+  wire [HCE_LANES*GW-1:0] gain_q_s25;
 
   hce_tap_nco u_nco (
       .clk              (clk),
@@ -184,7 +184,7 @@ module hce_tap_coef #(
       .commit_lane      (late_lane_q),
       .commit_early     (commit_early),
       .commit_lane_early(late_lane_early),
-      .gain_s25         (gain_i_s24)
+      .gain_s25         (gain_i_s25)
   );
 
   hce_tap_gain u_gain_q (
@@ -198,7 +198,7 @@ module hce_tap_coef #(
       .commit_lane      (late_lane_q),
       .commit_early     (commit_early),
       .commit_lane_early(late_lane_early),
-      .gain_s25         (gain_q_s24)
+      .gain_s25         (gain_q_s25)
   );
 
   // ==========================================================================
@@ -272,7 +272,7 @@ module hce_tap_coef #(
       .STAGES(ROTATE_GAIN_EDGE - GAIN_EDGE)
   ) u_gain_pipe (
       .clk (clk),
-      .din ({gain_q_s24, gain_i_s24}),
+      .din ({gain_q_s25, gain_i_s25}),
       .dout(gain_s26)
   );
 
