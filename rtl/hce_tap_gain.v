@@ -163,16 +163,24 @@ module hce_tap_gain (
   wire running = |remain_q[RW-1:HCE_LANE_BITS];
   wire ramped = running | (remain_q[HCE_LANE_BITS-1:0] > commit_lane);
 
-  // Ramp samples left after this clock
-  wire [RW:0] ramp_end = {1'b0, rec_ramp} + {{(RW + 1 - HCE_LANE_BITS) {1'b0}}, commit_lane};
+  // Ramp samples left after this clock. The count after a load is formed a
+  // clock ahead from the early commit lane.
+  wire [RW:0] ramp_end = {1'b0, rec_ramp} + {{(RW + 1 - HCE_LANE_BITS) {1'b0}}, commit_lane_early};
   wire [RW-1:0] ramp_left = ramp_end[RW-1:0] - HCE_LANES;
+  reg [RW-1:0] load_remain_q;
+
+  always @(posedge clk) begin
+    load_remain_q <= (|ramp_end[RW:HCE_LANE_BITS]) ? ramp_left : {RW{1'b0}};
+  end
+
   wire [RW-1:0] remain_after_run = running ? remain_q - HCE_LANES : {RW{1'b0}};
-  wire [RW-1:0] remain_after_load = (|ramp_end[RW:HCE_LANE_BITS]) ? ramp_left : {RW{1'b0}};
-  wire [RW-1:0] remain_next = load ? remain_after_load : remain_after_run;
+  wire [RW-1:0] remain_next = load ? load_remain_q : remain_after_run;
 
   // The step or the target value of the next clock is chosen a clock ahead
   // from the early copy of the commit, so the loop holds one sum and one
-  // choice. The ramp state of the next clock is remain_next.
+  // choice. Commits are at least 16 clocks apart, so the clock before a load
+  // never loads, and whether the old ramp still runs at the next commit lane
+  // is read from remain_q without its decrement.
   wire [HCE_LANES*AW-1:0] ramped_steps = {
     ramped_step3_q, ramped_step2, ramped_step1_q, times4(rec_step)
   };
@@ -180,8 +188,8 @@ module hce_tap_gain (
   wire [HCE_LANE_BITS:0] early_remain =
       (commit_lane_early == 2'd0) ? HCE_LANES : {1'b0, early_remain_lanes};
   wire load_early = commit_early & rec_load_gain;
-  wire ramped_early = (|remain_next[RW-1:HCE_LANE_BITS]) |
-      (remain_next[HCE_LANE_BITS-1:0] > commit_lane_early);
+  wire ramped_early = running & ((|remain_q[RW-1:HCE_LANE_BITS+1]) |
+      (remain_q[HCE_LANE_BITS-1:0] > commit_lane_early));
   wire [AW-1:0] run_step = load ? rec_step : step_q;
 
   reg [AW-1:0] loop_step_q;
