@@ -278,6 +278,14 @@ registered. The delayed commit is known a clock ahead inside the unit, so
 these two loops register the step or the load value of the next clock in
 advance and hold one sum and one choice.
 
+The phase P and the gain level L are each held as two 16-bit halves. The low
+half adds the low half of the step, and the high half adds the high half of
+the step and the low carry a clock later, so neither loop holds a 32-bit
+carry chain. The lane sums follow the same split. The carries of their low
+halves are registered with the high halves of their steps, and the high
+halves are added a clock later from the high half of the loop. The lane
+selects and ramp flags are delayed by one clock to meet them.
+
 Pipeline
 ~~~~~~~~
 
@@ -298,7 +306,7 @@ E(m + 11)   ``tc_sel``, ``tc_offset`` and ``tc_mu``, through delay lines
 ==========  ====================================================================
 
 The NCO and gain loops run LATE = HCE_LAT_ROW + HCE_LAT_MEM + HCE_LAT_FARROW -
-7 - (HCE_LAT_APPLY + 1) clocks behind the commit pulse, 21 with the present
+8 - (HCE_LAT_APPLY + 1) clocks behind the commit pulse, 12 with the present
 budget, from a two-entry queue of captured records. The coefficient path is
 registered as listed in the following table, whose edges hold for
 HCE_LAT_FARROW = 20 and move with it.
@@ -306,15 +314,18 @@ HCE_LAT_FARROW = 20 and move with it.
 ==========  ====================================================================
 Edge        Registered
 ==========  ====================================================================
-E(m + 23)   delayed commit pulse and lane, head of the record queue, next loop
+E(m + 22)   delayed commit pulse and lane, head of the record queue, next loop
             steps
-E(m + 24)   NCO and gain loops, their lane sums and selects, ramp flags
-E(m + 25)   lane phases and gains, enable and Array phase offsets of each lane
+E(m + 23)   low halves of the NCO and gain loops, low carries and high step
+            halves of their lane sums, lane selects, ramp flags
+E(m + 24)   high halves of the loops and lane sums, enable and Array phase
+            offset of each lane
+E(m + 25)   lane phases and gains
 E(m + 26)   quadrant and folded table index of the angle rounded to 12 bits
 E(m + 27)   sine and cosine magnitudes and signs, gI + gQ
 E(m + 28)   product operands, with the quadrant signs on the gains
-E(m + 29)   partial products, each operand split at bit 9
-E(m + 30)   real and imaginary parts, low and high halves apart
+E(m + 29)   real and imaginary parts, each as a sum and a carry vector
+E(m + 30)   bit 16 of each part and the carry out of it, high bits held
 E(m + 31)   ``tc_coef``, rounded
 ==========  ====================================================================
 
@@ -322,16 +333,23 @@ The coefficient is formed from three products, cI = k1 - k3 and
 cQ = k1 + k2 with k1 = C (gI + gQ), k2 = gI (S - C) and k3 = gQ (S + C), so
 that every sine, cosine and gain operand feeds a single product. S - C and
 S + C are the sum or the difference of the table magnitudes, and the
-quadrant signs are put on the gains, so that no product needs a negation
-after it. The sums are exact, so the result equals cI and cQ as the
-interface specification defines them. Each product is taken as two partial products
-in one clock and summed in the next two, as the combiner does.
+quadrant signs are put on the gains, with the sign of k3 as well, so that no
+product needs a negation after it. The sums are exact, so the result equals
+cI and cQ as the interface specification defines them.
+
+No stage holds a multiply and its final add. The 19 partial products of each
+product, one for each magnitude bit, are biased to be positive and reduced
+with a constant to a sum and a carry vector, and k1 is added to k2 and to
+k3 in the same clock, all modulo 2^34 and without a carry chain. k1 carries
+the rounding half of both parts. The low 17 bits of each part are added in
+the next clock, which keeps bit 16 and the carry out of it, and the high
+bits are added with that carry in the clock after.
 
 Elaboration fails unless 8 <= LATE <= 30. The record copy and its
 precompute need 8 clocks before the delayed commit, and the queue must drain
 before a third commit, which comes no sooner than 32 clocks after the first.
-HCE_LAT_FARROW can therefore drop to 7 clocks. The unit testbench passes with
-HCE_LAT_FARROW set to 14 and to 7.
+HCE_LAT_FARROW can therefore lie between 8 and 30 clocks. The unit testbench
+passes with HCE_LAT_FARROW set to 8, 18 and 30 (``make unit-tap_ctrl``).
 
 hce_delay_mem
 -------------
