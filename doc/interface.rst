@@ -673,7 +673,8 @@ below the limit is late: it is not applied, LATE is set, it completes at the
 sample equal to the limit, and the limit grows by S_MIN. A group that is not
 late takes effect exactly at its time, completes there, and sets the limit to
 its time plus S_MIN. Lateness depends only on these sample times and never on
-the sequencer's fetch timing.
+the sequencer's fetch timing. A late group has no effect at its own time, so
+a stop judges it by its completion sample (section 8.5).
 
 End of bank and end of playback
 -------------------------------
@@ -696,10 +697,13 @@ Stop
 ----
 
 A write of PLAY_CTRL bit 2 accepted at clock k disarms or ends playback. A
-pending group whose time is at least 4k + COMMIT_LEAD is dropped, and one
-with an earlier time still takes effect. Both banks return to the host, and
-BANKb_FREE is set for each bank that belonged to the sequencer. Stop always
-returns OKAY.
+pending group that would complete at a sample of at least 4k + COMMIT_LEAD
+is dropped and sets no flag. One that completes at an earlier sample still
+completes, with COMMIT when it takes effect and LATE when it is late. A late
+group completes at its limit (section 8.3), so a late group whose own time
+is below 4k + COMMIT_LEAD but whose limit is not is dropped, and LATE is not
+set for it. Both banks return to the host, and BANKb_FREE is set for each
+bank that belonged to the sequencer. Stop always returns OKAY.
 
 A group kept by a stop takes effect within COMMIT_LEAD / 4 clocks. When the
 stop ends running playback, every command write accepted at clocks k + 1 to
@@ -747,6 +751,8 @@ Host commit while a commit is pending          Refused, BUSY
 Command write in the 15 clocks after a stop    Refused, BUSY
 of running playback (section 8.5)
 Cancel or stop and a commit inside the lead    The commit takes effect
+Stop and a late group whose time is inside     The group is dropped, LATE is
+the lead and whose limit is not (section 8.5)  not set
 Commit and accumulator step in one clock       Section 4 defines the result
 Arming write and a CONTROL word write to the   The write accepted first decides
 last record of the bank                        the LAST_GROUP bit that arming

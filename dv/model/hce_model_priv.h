@@ -214,7 +214,6 @@ struct hce_group {
     int               end_of_bank;
     int               last_scenario;
     int               draining;
-    int               late_optional;
     struct hce_commit commit;
 };
 

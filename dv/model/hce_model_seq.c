@@ -66,9 +66,8 @@ static void play_end(int64_t position)
     hce_level_set(&hce_md->armed_level, clock, clock, 0);
 }
 
-/* A group inside the lead of the stop still takes effect. A late group
- * whose own time is inside the lead but whose completion is not may or may
- * not report LATE, because the rule can be read against either sample. */
+/* A stop keeps the group that completes inside its lead. A late group is
+ * judged by its completion, the limit, not by its own earlier time. */
 static void drain_group(int64_t clock)
 {
     struct hce_group *group = &seq()->group;
@@ -76,10 +75,8 @@ static void drain_group(int64_t clock)
 
     if (group->valid && !group->draining) {
         group->draining = 1;
-        if (group->done >= lead) {
-            group->valid = group->late && group->time < lead;
-            group->late_optional = 1;
-        }
+        if (group->done >= lead)
+            group->valid = 0;
     }
 }
 
@@ -249,7 +246,7 @@ void hce_seq_after_clock(int64_t clock)
         return;
 
     if (group->late)
-        flag_at(HCE_ST_LATE, position, group->late_optional);
+        flag_at(HCE_ST_LATE, position, 0);
     else
         flag_at(HCE_ST_COMMIT, position, 0);
     group->valid = 0;

@@ -1467,6 +1467,64 @@ static void test_playback_late(void)
     CHECK(rd_bit(A_SEQ_STATE, 2) == 0, "playback ended");
 }
 
+/* A late group is kept by a stop only when its limit, where it completes,
+ * is inside the stop's lead; its own time does not decide */
+static void test_playback_stop_late(void)
+{
+    static const struct {
+        int time;
+        int limit;
+        int late;
+    } cases[] = {
+        { -2, -1, 1 }, { -60, -1, 1 }, { -1, 0, 0 }, { -1, 30, 0 },
+        { -40, 1, 0 }, { 0, 20, 0 }, { 1, 20, 0 },
+    };
+    struct rec r;
+    int64_t s0, k, lead, limit;
+    unsigned i;
+
+    test_name = "stop and a late group";
+    for (i = 0; i < sizeof cases / sizeof cases[0]; i++) {
+        start(HCE_MODEL_DUPLEX);
+        hce_model_set_playback(1);
+        run_to(10);
+
+        /* Stop at S0 / 4 + 60, lead boundary S0 + 304 */
+        r = group_record(0, LD_ALL | ENABLE | LAST_GROUP, 10 * ONE_SAMPLE,
+                         (uint64_t)(176 + cases[i].limit));
+        scenario(0, &r);
+        r = group_record(1, LD_ALL | ENABLE | LAST_GROUP, 20 * ONE_SAMPLE,
+                         (uint64_t)(304 + cases[i].time));
+        scenario(1, &r);
+        r = group_record(2, LD_ALL | ENABLE | LAST_GROUP | LAST_SCENARIO, 30 * ONE_SAMPLE, 2000);
+        scenario(2, &r);
+        CHECK(wr(A_BANK0_ARM, 3) == OKAY && wr(A_STATUS, 0x7FF) == OKAY, "arm");
+        CHECK(wr(A_PLAY_CTRL, 1) == OKAY, "start");
+        s0 = 4 * clk;
+        run_to(s0 / 4 + 59);
+        CHECK(wr(A_PLAY_CTRL, 4) == OKAY, "stop");
+        k = clk;
+        lead = 4 * k + HCE_COMMIT_LEAD;
+        limit = s0 + 176 + cases[i].limit + HCE_S_MIN;
+        CHECK(lead == s0 + 304 && limit - lead == cases[i].limit, "case %u placed", i);
+
+        if (cases[i].late) {
+            run_to(limit / 4 - 2);
+            CHECK(rd_bit(A_STATUS, HCE_ST_LATE) == 0, "case %u: no LATE before the limit", i);
+            CHECK(rd_bit(A_STATUS, HCE_ST_LATE) == 1 && clk == limit / 4,
+                  "case %u: LATE at the limit", i);
+        }
+        run_to(k + 60);
+        CHECK(rd_bit(A_STATUS, HCE_ST_LATE) == cases[i].late,
+              "case %u: time %d and limit %d from the lead, LATE %d", i, cases[i].time,
+              cases[i].limit, cases[i].late);
+        CHECK(rd_value(A_STATUS) == ((1u << HCE_ST_COMMIT) | (1u << HCE_ST_BANK0_FREE)
+                                     | (uint32_t)cases[i].late << HCE_ST_LATE),
+              "case %u: STATUS", i);
+        CHECK(rd_value(A_SEQ_STATE) == 0, "case %u: idle", i);
+    }
+}
+
 static void test_playback_banks(void)
 {
     struct rec r;
@@ -2173,6 +2231,7 @@ int main(void)
     test_playback_interim();
     test_playback();
     test_playback_late();
+    test_playback_stop_late();
     test_playback_banks();
     test_request_order();
     test_long_run();

@@ -894,6 +894,134 @@ package hce_tests_hostpath_pkg;
   endclass
 
   // ==========================================================================
+  // stop_late: a late group whose time or limit lies at a stop's lead
+  // ==========================================================================
+  // Group 0 is in time and done before the stop, group 1 is late and
+  // completes at the limit S_MIN after group 0. A stop keeps group 1, which
+  // then sets LATE, only when that limit is below the lead boundary
+  // 4k + COMMIT_LEAD, whatever its own time.
+  class hce_test_stop_late extends hce_hostpath_test;
+    int hits[string];
+
+    function new(hce_env env);
+      super.new("stop_late", env);
+    endfunction
+
+    virtual function longint clock_limit();
+      return 60000;
+    endfunction
+
+    // Small gains, so that no tap set can saturate an output
+    function hce_play_group quiet_group(int size, longint offset);
+      hce_play_group group;
+      hce_tap_record record;
+      int            taps[$];
+      int            tap;
+      group = new();
+      group.offset = offset;
+      for (int index = 0; index < size; index++) begin
+        do
+          tap = $urandom_range(11);
+        while (tap inside {taps});
+        taps.push_back(tap);
+        record = fixed_tap(mu_delay($urandom_range(400), $urandom_range(16'hFFFF)),
+                           random_gain(200, 600), random_gain(0, 300), $urandom);
+        record.control_tap = 4'(tap);
+        group.records.push_back(record);
+      end
+      return group;
+    endfunction
+
+    // Stop planned with group 1's time at time_from and its limit at
+    // limit_from samples from the lead boundary
+    task stop_case(int time_from, int limit_from);
+      hce_scenario scenario;
+      hce_axi_item stop;
+      longint      start_sample;
+      longint      stop_clock;
+      longint      boundary;
+      longint      limit;
+      longint      time_value;
+      bit          late_kept;
+      bit          applied;
+      bit [31:0]   expected;
+      string       what;
+
+      // Stop planned at S0 / 4 + ahead, boundary S0 + 4 * ahead + COMMIT_LEAD
+      int ahead = 64 + $urandom_range(15);
+      scenario = new();
+      scenario.groups.push_back(quiet_group($urandom_range(3, 1),
+                                            4 * ahead + commit_lead + limit_from - s_min));
+      scenario.groups.push_back(quiet_group($urandom_range(3, 1),
+                                            4 * ahead + commit_lead + time_from));
+      scenario.groups.push_back(quiet_group(1, scenario.groups[1].offset + 2000));
+      scenario.groups[$].last_scenario = 1;
+      scenario.chunk_groups.push_back(3);
+      load_chunk(scenario, 0, 0);
+      arm_ok(0, scenario.records(0));
+      clear_flags('1);
+      start(start_sample);
+      scenario.predict(start_sample, s_min);
+      scoreboard.check(!scenario.groups[0].late && scenario.groups[1].late,
+                       "group 0 in time and group 1 late");
+
+      write_at(start_sample / 4 + ahead, HCE_REG_PLAY_CTRL, 1 << HCE_PLAY_STOP, stop);
+      scoreboard.check(stop.resp == PATH_OKAY, "stop gives OKAY");
+      stop_clock = stop.accept_k;
+      boundary = 4 * stop_clock + commit_lead;
+      limit = scenario.groups[1].complete;
+      time_value = scenario.groups[1].time_value;
+      applied = scenario.groups[0].complete < boundary;
+      late_kept = limit < boundary;
+      what = $sformatf("stop at clock %0d, late group time %0d and limit %0d from the boundary",
+                       stop_clock, time_value - boundary, limit - boundary);
+      $display("%s: LATE %0d", what, late_kept);
+      if (time_value - boundary == time_from && limit - boundary == limit_from)
+        hits[$sformatf("%0d %0d", time_from, limit_from)] = 1;
+
+      if (late_kept && limit / 4 > now() + 3)
+        expect_flag(HCE_ST_LATE, 0, {what, ", before the limit"}, limit / 4);
+      until_clock(((limit / 4 > stop_clock + PATH_STOP_BUSY) ? limit / 4 : stop_clock + PATH_STOP_BUSY)
+                  + 8);
+      expected = (32'd1 << HCE_ST_BANK0_FREE) | ({31'd0, applied} << HCE_ST_COMMIT)
+               | ({31'd0, late_kept} << HCE_ST_LATE);
+      expect_flags(32'h0000_07FF, expected, what);
+      expect_seq(0, what);
+      if (applied)
+        apply_group(scenario.groups[0]);
+    endtask
+
+    task body();
+      int cases[$][2];
+      read_play_config();
+      tones_both();
+      write_ok(HCE_REG_IRQ_EN, (32'd1 << HCE_ST_LATE) | (32'd1 << HCE_ST_COMMIT)
+                               | (32'd1 << HCE_ST_BANK0_FREE));
+
+      // Limit one inside the lead, at the boundary and outside it, with the
+      // group's time one sample either side of the boundary and on it
+      cases.push_back('{-2, -1});
+      cases.push_back('{-$urandom_range(100, 3), -1});
+      cases.push_back('{-$urandom_range(100, 30), -$urandom_range(20, 2)});
+      cases.push_back('{-1, 0});
+      cases.push_back('{-1, $urandom_range(60, 1)});
+      cases.push_back('{-$urandom_range(120, 2), 1});
+      cases.push_back('{-$urandom_range(60, 20), $urandom_range(60, 2)});
+      cases.push_back('{0, $urandom_range(60, 1)});
+      cases.push_back('{1, $urandom_range(60, 2)});
+      foreach (cases[index])
+        for (int attempt = 0; attempt < 4; attempt++) begin
+          stop_case(cases[index][0], cases[index][1]);
+          if (hits.exists($sformatf("%0d %0d", cases[index][0], cases[index][1])))
+            break;
+        end
+      scoreboard.check(hits.size() == cases.size(),
+                       $sformatf("stop placed for %0d of the %0d cases", hits.size(), cases.size()));
+      finish_path_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
   function automatic hce_test_base hce_make_hostpath_test(string name, hce_env env);
@@ -903,6 +1031,7 @@ package hce_tests_hostpath_pkg;
     hce_test_bready_commit  bready_commit;
     hce_test_clear_window   clear_window;
     hce_test_host_stress    host_stress;
+    hce_test_stop_late      stop_late;
     case (name)
       "arm_last_group": begin
         arm_last_group = new(env);
@@ -927,6 +1056,10 @@ package hce_tests_hostpath_pkg;
       "host_stress": begin
         host_stress = new(env);
         return host_stress;
+      end
+      "stop_late": begin
+        stop_late = new(env);
+        return stop_late;
       end
       default: return null;
     endcase
