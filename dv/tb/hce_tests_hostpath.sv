@@ -1,5 +1,5 @@
 // ============================================================================
-// hce_tests_hostpath.sv  Pipelined host path tests of the duplex top
+// hce_tests_hostpath.sv  Pipelined host path tests of both tops
 // ============================================================================
 
 `timescale 1ps/1ps

@@ -11,6 +11,7 @@ module tb_array;
   import hce_tests_host_pkg::*;
   import hce_tests_array_pkg::*;
   import hce_tests_array_noise_pkg::*;
+  import hce_tests_hostpath_pkg::*;
 
   // --------------------------------------------------------------------------
   // Clock, 450 MHz
@@ -75,6 +76,8 @@ module tb_array;
         test = hce_make_path_test(name, env);
       if (test == null)
         test = hce_make_host_test(name, env);
+      if (test == null)
+        test = hce_make_hostpath_test(name, env);
       return test;
   endfunction
 
