@@ -8,7 +8,7 @@ Findings
 ========
 
 The plan was reviewed before design work by reviewers who had no part in it
-and who worked concrete cases through it. A second set of cases (C1 to C6)
+and who worked concrete cases through it. A second set of cases (C1 to C7)
 was raised later from the plan and the requirements, and a third (H1 to H6)
 from the revised host path, whose writes pass a pipeline of D clocks. Each
 finding that held is listed below with the fix that the specification and the
@@ -56,6 +56,9 @@ C5  An 8-tap Farrow filter misses -50 dB at the   high      Designed for the pea
     band edge                                               in-band tone and fraction, W = 10, M = 4   0.295 fs)
 C6  A pending commit or armed playback can be     medium    Cancel of a host commit and stop of        busy_cancel, play_stop, unit seq
     left only by reset                                      playback, both bounded by the commit lead
+C7  A late group whose own time lies inside a     low       A stop judges a late group by its limit,   stop_late, array stop_late, make
+    stop's lead but whose limit does not had no             where it completes, so that group is       model-selftest
+    defined LATE outcome                                    dropped and sets no LATE
 H1  Arming read LAST_GROUP from the RAM before    high      One LAST_GROUP flag per record in flops,   arm_last_group, host_stress
     the pipeline wrote the CONTROL word accepted            set by every accepted CONTROL write at
     one clock earlier, so a valid bank was                  its decision stage, and arming decided
