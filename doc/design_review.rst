@@ -69,10 +69,14 @@ H2  A refill at one record per 16 clocks left no  high      Rate stated as 128 r
 H3  A cancel decided at acceptance but performed  high      Cancel and stop keep the lead rule, and D  cancel_race
     later could lose to the hand-over of the                plus the hand-over lead fit in
     commit it cancelled                                     COMMIT_LEAD / 4 clocks
-H4  Without a read queue and credit a held        medium    In-order R queue of 8 with registered      read_queue, host_stress
-    RREADY lost responses, and a RAM read could             credit, and AWREADY, WREADY and ARREADY
-    pass an earlier write to the same word                  low from a RAM read's AR handshake until
-                                                            its data is ready
+H4  Without a read queue and credit a held        medium    In-order R queue of 8 with registered      read_queue, host_stress, array
+    RREADY lost responses, and a RAM read could             credit. Scenario RAM reads are served one  read_queue, array host_stress
+    pass an earlier write to the same word                  at a time, with AWREADY, WREADY and
+                                                            ARREADY low from the AR handshake until
+                                                            the data is ready (at most 32 clocks).
+                                                            The specification states this as the
+                                                            behaviour, with no RAM read throughput,
+                                                            because refill uses writes only
 H5  A handshake completed into skid registers     medium    Ready from registered credit, so the       bready_commit, host_stress
     made acceptance an internal clock, so a                 handshake clock is the acceptance clock
     commit near the lead turned late with the

@@ -523,12 +523,15 @@ B response                                 BVALID at E(k + 4) at the
                                            earliest
 =========================================  ==================================
 
-The data of a register read accepted at clock k is ready at E(k + 5). The
-data of a scenario RAM read is ready within 32 clocks of its AR handshake.
-Responses leave in acceptance order on each channel, so a response is given
-once its data is ready and every earlier response of its channel has been
-taken. While a scenario RAM read is outstanding, that is from its AR
-handshake until its data is ready, AWREADY, WREADY and ARREADY are low.
+The data of a register read accepted at clock k is ready at E(k + 5).
+Scenario RAM reads are served one at a time. The data of a scenario RAM read
+is ready within 32 clocks of its AR handshake, and from that handshake until
+its data is ready AWREADY, WREADY and ARREADY are low, so no other write or
+read is accepted in that time. No throughput is specified for scenario RAM
+reads. The refill of section 8.6 uses writes only, and its rate assumes that
+the host does not read the scenario RAM while it refills. Responses leave in
+acceptance order on each channel, so a response is given once its data is
+ready and every earlier response of its channel has been taken.
 
 Up to 8 writes are outstanding between acceptance and their B handshake, and
 up to 8 reads between acceptance and their R handshake. A master that holds
