@@ -1701,12 +1701,13 @@ package hce_tests_play_pkg;
       $display("round %0d: %0d groups in %0d chunks, S0 %0d, %s", round, scenario.groups.size(),
                scenario.chunks(), start_sample, reason.name());
 
-      // Groups before a stop, leaving out late groups that complete after it
+      // Groups that complete inside the lead of the stop are kept, a late
+      // group by its limit. The stop is accepted at stop_k or later.
       visible = end_group;
       if (reason == FINISH_STOP) begin
         visible = -1;
         foreach (scenario.groups[index])
-          if (index <= end_group && scenario.groups[index].complete < 4 * stop_k)
+          if (index <= end_group && scenario.groups[index].complete < 4 * stop_k + commit_lead)
             visible = index;
       end
       if (end_group >= 0) begin
@@ -1722,7 +1723,7 @@ package hce_tests_play_pkg;
         write(HCE_REG_PLAY_CTRL, 4, item);
         end_group = -1;
         foreach (scenario.groups[index])
-          if (scenario.groups[index].time_value < 4 * item.accept_k + commit_lead
+          if (scenario.groups[index].complete < 4 * item.accept_k + commit_lead
               && index <= visible + 1)
             end_group = index;
         last = 4 * item.accept_k + commit_lead;
