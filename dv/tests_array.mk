@@ -8,6 +8,8 @@ ARRAY_CASES  := dv/tests/cases/array_tests.txt
 ARRAY_BENCH  := tb_array
 ARRAY_DUT    := hce_array_top
 ARRAY_JOBS   ?= $(shell nproc)
+# Runs that fail for a listed known issue, named array-<run> in the list
+ARRAY_KNOWN  := dv/tests/cases/known_issues.txt
 
 # One run per case line, named <test>.<seed> or <test>.<seed>.randinit
 ARRAY_RUNS   := $(shell sed -e 's/\#.*//' -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$$//' \
@@ -36,17 +38,22 @@ test-array:
 	@rm -f $(ARRAY_BUILD)/*.log $(ARRAY_BUILD)/commands.txt
 	@$(foreach run,$(ARRAY_RUNS),echo '$(call array_command,$(run))' >> $(ARRAY_BUILD)/commands.txt;)
 	@xargs -P $(ARRAY_JOBS) -d '\n' -I '{}' sh -c '{}' < $(ARRAY_BUILD)/commands.txt
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for run in $(ARRAY_RUNS); do \
 	  name=$${run%%.*}; \
 	  if grep -q "^TEST PASSED $$name$$" $(ARRAY_BUILD)/$$run.log \
 	     && grep -q "^simulator exit 0$$" $(ARRAY_BUILD)/$$run.log; then \
 	    passed=$$((passed + 1)); \
+	    grep -q "^array-$$run " $(ARRAY_KNOWN) && echo "KNOWN ISSUE NOW PASSES array-$$run"; \
+	  elif grep -q "^array-$$run " $(ARRAY_KNOWN); then \
+	    known=$$((known + 1)); \
+	    echo "KNOWN ISSUE array-$$run: $$(grep "^array-$$run " $(ARRAY_KNOWN) | cut -d' ' -f2-)"; \
 	  else \
 	    failed=$$((failed + 1)); \
 	    echo "FAILED $$run, see $(ARRAY_BUILD)/$$run.log"; \
 	  fi; \
 	done; \
+	echo "known issues failing: $$known"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 

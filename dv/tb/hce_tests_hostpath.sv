@@ -946,9 +946,10 @@ package hce_tests_hostpath_pkg;
       bit          applied;
       bit [31:0]   expected;
       string       what;
+      int          ahead;
 
       // Stop planned at S0 / 4 + ahead, boundary S0 + 4 * ahead + COMMIT_LEAD
-      int ahead = 64 + $urandom_range(15);
+      ahead = 64 + $urandom_range(15);
       scenario = new();
       scenario.groups.push_back(quiet_group($urandom_range(3, 1),
                                             4 * ahead + commit_lead + limit_from - s_min));
@@ -1022,6 +1023,131 @@ package hce_tests_hostpath_pkg;
   endclass
 
   // ==========================================================================
+  // stop_hold: command writes with a second refusal in the hold after a stop
+  // ==========================================================================
+  // In the clocks after a stop that ended running playback every command
+  // write is refused as busy ahead of any other refusal, so BUSY is set and
+  // PROG_ERR and LATE are not.
+  class hce_test_stop_hold extends hce_hostpath_test;
+    int hits[string];
+
+    function new(hce_env env);
+      super.new("stop_hold", env);
+    endfunction
+
+    virtual function longint clock_limit();
+      return 60000;
+    endfunction
+
+    function bit [3:0] partial_strobe();
+      bit [3:0] strb;
+      do
+        strb = 4'($urandom);
+      while (strb == 4'hF);
+      return strb;
+    endfunction
+
+    // Write of one kind, refused for another reason outside the hold
+    function hce_axi_item command(string kind);
+      case (kind)
+        "staging":         return env.axi.push_write(hce_stage_addr($urandom_range(11),
+                                                                    $urandom_range(15)), $urandom);
+        "staging strobe":  return env.axi.push_write(hce_stage_addr($urandom_range(11),
+                                                                    $urandom_range(15)), $urandom,
+                                                     partial_strobe());
+        "RAM":             return env.axi.push_write(play_ram_addr($urandom_range(1),
+                                                                   $urandom_range(127),
+                                                                   $urandom_range(15)), $urandom);
+        "RAM strobe":      return env.axi.push_write(play_ram_addr($urandom_range(1),
+                                                                   $urandom_range(127),
+                                                                   $urandom_range(15)), $urandom,
+                                                     partial_strobe());
+        "arm count 0":     return env.axi.push_write(HCE_REG_BANK0_ARM, 0);
+        "arm count 200":   return env.axi.push_write(HCE_REG_BANK1_ARM, 200);
+        "start unarmed":   return env.axi.push_write(HCE_REG_PLAY_CTRL, 1);
+        default:           return env.axi.push_write(HCE_REG_COMMIT_CTRL, 32'h0000_0001);
+      endcase
+    endfunction
+
+    task held_write(string kind, int after);
+      hce_scenario scenario;
+      hce_axi_item stop;
+      hce_axi_item item;
+      longint      start_sample;
+      longint      distance;
+      string       what;
+      scenario = new();
+      scenario.groups.push_back(quiet_group(1, 4000));
+      scenario.groups[0].last_scenario = 1;
+      scenario.chunk_groups.push_back(1);
+      load_chunk(scenario, 0, 0);
+      arm_ok(0, scenario.records(0));
+      write_ok(HCE_REG_COMMIT_LO, 0);
+      write_ok(HCE_REG_COMMIT_HI, 0);
+      clear_flags('1);
+      start(start_sample);
+      clocks(10);
+
+      fast.burst_wanted = 1;
+      stop = fast.push_urgent(HCE_REG_PLAY_CTRL, 1 << HCE_PLAY_STOP);
+      if (after > 1) begin
+        while (!stop.accepted)
+          @(env.stepped);
+        if (after > 2)
+          clocks(after - 2);
+      end
+      item = command(kind);
+      wait_item(stop);
+      wait_item(item);
+      fast.burst_wanted = 0;
+      distance = item.accept_k - stop.accept_k;
+      what = $sformatf("%s write %0d clocks after a stop", kind, distance);
+      if (distance >= 1 && distance <= PATH_STOP_BUSY) begin
+        hits[kind]++;
+        scoreboard.check(item.resp == PATH_SLVERR, {what, " refused"});
+        expect_flags((32'd1 << HCE_ST_BUSY) | (32'd1 << HCE_ST_PROG_ERR) | (32'd1 << HCE_ST_LATE),
+                     32'd1 << HCE_ST_BUSY, what);
+      end
+      $display("%s: %s", what, (item.resp == PATH_OKAY) ? "OKAY" : "SLVERR");
+      until_clock(stop.accept_k + PATH_STOP_BUSY + 4);
+      forget_staging();
+    endtask
+
+    // Small gains, so that no tap set can saturate an output
+    function hce_play_group quiet_group(int size, longint offset);
+      hce_play_group group;
+      hce_tap_record record;
+      group = new();
+      group.offset = offset;
+      for (int index = 0; index < size; index++) begin
+        record = fixed_tap(mu_delay($urandom_range(400), $urandom_range(16'hFFFF)),
+                           random_gain(200, 600), random_gain(0, 300), $urandom);
+        record.control_tap = 4'(index);
+        group.records.push_back(record);
+      end
+      return group;
+    endfunction
+
+    task body();
+      string kinds[$] = '{"staging", "staging strobe", "RAM", "RAM strobe", "arm count 0",
+                          "arm count 200", "start unarmed", "late commit"};
+      read_play_config();
+      tones_both();
+      write_ok(HCE_REG_IRQ_EN, (32'd1 << HCE_ST_BUSY) | (32'd1 << HCE_ST_PROG_ERR)
+                               | (32'd1 << HCE_ST_LATE));
+      foreach (kinds[index]) begin
+        held_write(kinds[index], 1);
+        held_write(kinds[index], $urandom_range(PATH_STOP_BUSY, 2));
+      end
+      foreach (kinds[index])
+        scoreboard.check(hits[kinds[index]] == 2,
+                         $sformatf("%s written twice in the hold (%0d)", kinds[index],
+                                   hits[kinds[index]]));
+      finish_path_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
   function automatic hce_test_base hce_make_hostpath_test(string name, hce_env env);
@@ -1032,6 +1158,7 @@ package hce_tests_hostpath_pkg;
     hce_test_clear_window   clear_window;
     hce_test_host_stress    host_stress;
     hce_test_stop_late      stop_late;
+    hce_test_stop_hold      stop_hold;
     case (name)
       "arm_last_group": begin
         arm_last_group = new(env);
@@ -1060,6 +1187,10 @@ package hce_tests_hostpath_pkg;
       "stop_late": begin
         stop_late = new(env);
         return stop_late;
+      end
+      "stop_hold": begin
+        stop_hold = new(env);
+        return stop_hold;
       end
       default: return null;
     endcase
