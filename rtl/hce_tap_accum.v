@@ -156,34 +156,58 @@ module hce_tap_accum #(
   // ==========================================================================
   // Steps over a commit clock
   // ==========================================================================
-  // The loop advances two clocks from A(c - 1), so a commit at lane j adds
-  // V(j) = (4 + j) R + (4 - j) R' and the clock after it P(j) = j R +
-  // (8 - j) R'. The lanes of a commit clock add j R + (k - j) R'. Every step
+  // The loop and the lane sums advance from A(c - 1), so a commit at lane j
+  // adds V(j) = (4 + j) R + (4 - j) R' and the clock after it P(j) = j R +
+  // (8 - j) R'. Lane k of a commit clock adds 4 R + j R + (k - j) R', and
+  // lane k of the clock after it Z(j, k) = j R + (4 - j + k) R'. Every step
   // sum takes two clocks, the low half and its carry first, and none is more
   // than two sums deep. The operands hold still while the record is pending.
-  localparam SUMS = 18;
+  localparam SUMS = 31;
 
   wire [SUMS*SW-1:0] sum_a;
   wire [SUMS*SW-1:0] sum_b;
   wire [SUMS*SW-1:0] sum_q;
 
-  wire [        SW-1:0] next_rate3_q;
-  wire [        SW-1:0] next_rate5_q;
-  wire [        SW-1:0] next_rate6_q;
-  wire [        SW-1:0] next_rate7_q;
-  wire [        SW-1:0] next_rate9_q;
-  wire [        SW-1:0] next_rate10_q;
-  wire [        SW-1:0] next_rate11_q;
-  wire [        SW-1:0] step_1_1_q;
-  wire [        SW-1:0] step_1_2_q;
-  wire [        SW-1:0] step_2_1_q;
-  wire [        SW-1:0] step_1_3_q;
-  wire [        SW-1:0] step_3_1_q;
+  wire [SW-1:0] next_rate3_q;
+  wire [SW-1:0] next_rate5_q;
+  wire [SW-1:0] next_rate6_q;
+  wire [SW-1:0] next_rate7_q;
+  wire [SW-1:0] next_rate9_q;
+  wire [SW-1:0] next_rate10_q;
+  wire [SW-1:0] next_rate11_q;
+  wire [SW-1:0] step_1_1_q;
+  wire [SW-1:0] step_1_3_q;
+  wire [SW-1:0] step_3_1_q;
   wire [4*SW-1:0] commit_steps;
   wire [4*SW-1:0] after_steps;
+  wire [HCE_LANES*4*SW-1:0] old_lane_steps;
+  wire [6*SW-1:0] new_lane_steps;
+
+  wire [SW-1:0] rate_wide1 = widen(rate_x1);
+  wire [SW-1:0] rate_wide2 = widen(rate_x2);
+  wire [SW-1:0] rate_wide3 = widen(rate3_q);
+  wire [SW-1:0] rate_wide4 = widen(rate_x4);
+  wire [SW-1:0] next_wide1 = widen(next_x1);
+  wire [SW-1:0] next_wide2 = widen(next_x2);
+  wire [SW-1:0] next_wide4 = widen(next_x4);
 
   // 7 R' is 8 R' + 1 - (R' + 1), the low bit of 8 R' being free
   assign sum_a = {
+    rate_wide3,
+    rate_wide3,
+    rate_wide3,
+    rate_wide2,
+    rate_wide2,
+    rate_wide2,
+    rate_wide1,
+    rate_wide1,
+    rate_wide1,
+    rate6_q,
+    rate5_q,
+    rate5_q,
+    rate_wide4,
+    rate_wide4,
+    rate_wide4,
     next_x8,
     next_x8,
     next_x8,
@@ -192,37 +216,48 @@ module hce_tap_accum #(
     rate7_q,
     rate6_q,
     rate5_q,
-    widen(rate_x4),
-    widen(rate3_q),
-    widen(rate_x1),
-    widen(rate_x2),
-    widen(rate_x1),
-    widen(rate_x1),
+    rate_wide4,
+    rate_wide3,
+    rate_wide1,
+    rate_wide1,
     next_x8 | {{(SW - 1) {1'b0}}, 1'b1},
-    widen(next_x4),
-    widen(next_x4),
-    widen(next_x1)
+    next_wide4,
+    next_wide4,
+    next_wide1
   };
 
   assign sum_b = {
+    next_wide4,
     next_rate3_q,
-    widen(next_x2),
-    widen(next_x1),
-    widen(next_x4),
+    next_wide2,
+    next_rate5_q,
+    next_wide4,
+    next_rate3_q,
     next_rate6_q,
-    widen(next_x1),
-    widen(next_x2),
+    next_rate5_q,
+    next_wide4,
+    next_wide1,
+    next_wide2,
+    next_wide1,
     next_rate3_q,
-    widen(next_x4),
-    widen(next_x1),
+    next_wide2,
+    next_wide1,
     next_rate3_q,
-    widen(next_x1),
-    widen(next_x2),
-    widen(next_x1),
-    ~widen(next_x1),
-    widen(next_x2),
-    widen(next_x1),
-    widen(next_x2)
+    next_wide2,
+    next_wide1,
+    next_wide4,
+    next_rate6_q,
+    next_wide1,
+    next_wide2,
+    next_rate3_q,
+    next_wide4,
+    next_wide1,
+    next_rate3_q,
+    next_wide1,
+    ~next_wide1,
+    next_wide2,
+    next_wide1,
+    next_wide2
   };
 
   hce_tap_split_add #(
@@ -240,18 +275,48 @@ module hce_tap_accum #(
   assign next_rate6_q = sum_q[2*SW+:SW];
   assign next_rate7_q = sum_q[3*SW+:SW];
   assign step_1_1_q = sum_q[4*SW+:SW];
-  assign step_1_2_q = sum_q[5*SW+:SW];
-  assign step_2_1_q = sum_q[6*SW+:SW];
-  assign step_1_3_q = sum_q[7*SW+:SW];
-  assign step_3_1_q = sum_q[8*SW+:SW];
-  assign next_rate9_q = sum_q[15*SW+:SW];
-  assign next_rate10_q = sum_q[16*SW+:SW];
-  assign next_rate11_q = sum_q[17*SW+:SW];
+  assign step_1_3_q = sum_q[5*SW+:SW];
+  assign step_3_1_q = sum_q[6*SW+:SW];
+  assign next_rate9_q = sum_q[13*SW+:SW];
+  assign next_rate10_q = sum_q[14*SW+:SW];
+  assign next_rate11_q = sum_q[15*SW+:SW];
+
+  wire [SW-1:0] step_2_2 = {step_1_1_q[SW-2:0], 1'b0};
+  wire [SW-1:0] step_2_6 = {step_1_3_q[SW-2:0], 1'b0};
 
   // V(0) to V(3), then P(0) to P(3)
-  assign commit_steps = {sum_q[12*SW+:SW], sum_q[11*SW+:SW], sum_q[10*SW+:SW], sum_q[9*SW+:SW]};
-  assign after_steps = {
-    sum_q[14*SW+:SW], {step_1_3_q[SW-2:0], 1'b0}, sum_q[13*SW+:SW], next_x8
+  assign commit_steps = {sum_q[10*SW+:SW], sum_q[9*SW+:SW], sum_q[8*SW+:SW], sum_q[7*SW+:SW]};
+  assign after_steps = {sum_q[12*SW+:SW], step_2_6, sum_q[11*SW+:SW], next_x8};
+
+  // Z(j, k) for k = 0 to 3, each for j = 0 to 3
+  assign old_lane_steps = {
+    sum_q[30*SW+:SW],
+    sum_q[27*SW+:SW],
+    sum_q[24*SW+:SW],
+    next_rate7_q,
+    sum_q[29*SW+:SW],
+    sum_q[26*SW+:SW],
+    sum_q[23*SW+:SW],
+    next_rate6_q,
+    sum_q[28*SW+:SW],
+    sum_q[25*SW+:SW],
+    sum_q[22*SW+:SW],
+    next_rate5_q,
+    step_3_1_q,
+    step_2_2,
+    step_1_3_q,
+    next_wide4
+  };
+
+  // 4 R + j R + (k - j) R' for the pairs (0, 1) (0, 2) (0, 3) (1, 2) (1, 3)
+  // (2, 3)
+  assign new_lane_steps = {
+    sum_q[21*SW+:SW],
+    sum_q[20*SW+:SW],
+    sum_q[19*SW+:SW],
+    sum_q[18*SW+:SW],
+    sum_q[17*SW+:SW],
+    sum_q[16*SW+:SW]
   };
 
   // ==========================================================================
@@ -366,14 +431,55 @@ module hce_tap_accum #(
   // both steps move the same way. The same sums from A(c - 2) predict
   // whether A(c) + j * R clamps. Commits are at least 16 clocks apart, so
   // the rate cannot change between the two clocks of a sum.
-  localparam FAR_COUNT = 3 * HCE_LANES;
+  localparam LOOP_SUMS = 3 * HCE_LANES;
+  localparam PAIR_COUNT = 10;
+  localparam FAR_COUNT = LOOP_SUMS + PAIR_COUNT;
   localparam LOW = 24;
   localparam STEP_HIGH = SW - LOW;
   localparam UPPER_LSB = LOW + STEP_HIGH;
   localparam UPPER = DW - UPPER_LSB;
 
-  // Run, V(0) to V(3), P(0) to P(3), then 9 R, 10 R and 11 R
-  wire [FAR_COUNT*SW-1:0] far_steps = {rate11_q, rate10_q, rate9_q, after_steps, commit_steps, rate_x8};
+  // Lane sum pairs (j, k) in the order (0, 0) (0, 1) (0, 2) (0, 3) (1, 1)
+  // (1, 2) (1, 3) (2, 2) (2, 3) (3, 3). The pairs (k, k) are also the old
+  // lanes.
+  function integer pair_index;
+    input integer first;
+    input integer column;
+    begin
+      pair_index = first * HCE_LANES - (first * (first - 1)) / 2 + column - first;
+    end
+  endfunction
+
+  // The old lanes add (4 + k) R, or Z(j, k) in a commit clock
+  genvar j;
+  wire [HCE_LANES*SW-1:0] run_lane_steps = {rate7_q, rate6_q, rate5_q, rate_wide4};
+  wire [HCE_LANES*SW-1:0] old_steps;
+
+  generate
+    for (j = 0; j < HCE_LANES; j = j + 1) begin : g_old_step
+      wire [HCE_LANES*SW-1:0] choices = old_lane_steps[j*HCE_LANES*SW+:HCE_LANES*SW];
+
+      assign old_steps[j*SW+:SW] = commit ? choices[commit_lane*SW+:SW] : run_lane_steps[j*SW+:SW];
+    end
+  endgenerate
+
+  wire [PAIR_COUNT*SW-1:0] pair_steps = {
+    old_steps[3*SW+:SW],
+    new_lane_steps[5*SW+:SW],
+    old_steps[2*SW+:SW],
+    new_lane_steps[4*SW+:SW],
+    new_lane_steps[3*SW+:SW],
+    old_steps[1*SW+:SW],
+    new_lane_steps[2*SW+:SW],
+    new_lane_steps[1*SW+:SW],
+    new_lane_steps[0*SW+:SW],
+    old_steps[0*SW+:SW]
+  };
+
+  // Run, V(0) to V(3), P(0) to P(3), 9 R, 10 R and 11 R, then the pairs
+  wire [FAR_COUNT*SW-1:0] far_steps = {
+    pair_steps, rate11_q, rate10_q, rate9_q, after_steps, commit_steps, rate_x8
+  };
   wire [FAR_COUNT*DW-1:0] far_sum;
   wire [FAR_COUNT-1:0] far_out;
 
@@ -407,7 +513,6 @@ module hce_tap_accum #(
   end
 
   genvar s;
-  genvar j;
   generate
     for (s = 0; s < FAR_COUNT; s = s + 1) begin : g_far
       wire [SW-1:0] step = far_steps[s*SW+:SW];
@@ -444,7 +549,7 @@ module hce_tap_accum #(
   wire run_out = far_out[0];
 
   // Only the clamp flags of the predictions are used
-  wire unused_lead_sums = &{1'b0, far_sum[FAR_COUNT*DW-1:(FAR_COUNT-3)*DW]};
+  wire unused_lead_sums = &{1'b0, far_sum[LOOP_SUMS*DW-1:(LOOP_SUMS-3)*DW]};
 
   // ==========================================================================
   // Accumulator loop
@@ -524,7 +629,7 @@ module hce_tap_accum #(
       lanes_valid_q <= 1'b0;
     end else begin
       delay_q       <= delay_next;
-      lead_out_q    <= {far_out[FAR_COUNT-1:FAR_COUNT-3], run_out};
+      lead_out_q    <= {far_out[LOOP_SUMS-1:LOOP_SUMS-3], run_out};
       after_q       <= commit;
       after_alt_q   <= loop_alt[commit_lane];
       after_hot_q   <= lane_hot;
@@ -545,47 +650,32 @@ module hce_tap_accum #(
     end
   end
 
-  // The top bits of the step sums used as lane steps are copies
-  wire unused_step_tops = &{
-    1'b0,
-    next_rate3_q[SW-1:STEP_WIDTH],
-    step_1_1_q[SW-1:STEP_WIDTH],
-    step_1_2_q[SW-1:STEP_WIDTH],
-    step_2_1_q[SW-1:STEP_WIDTH],
-    step_1_3_q[SW-1]
-  };
-
   // ==========================================================================
   // Lane sums, registered at E(m + 3)
   // ==========================================================================
-  // Every lane delay that a commit can give is summed from the accumulator
-  // here, and the next clock only selects. The lane k under commit lane j is
+  // Every lane delay that a commit can give is summed from A(m - 1) here,
+  // and the next clock only selects. The lane k under commit lane j is
   // A + k * R for k < j, A + j * R + (k - j) * R' from j onwards, and
-  // alt_q[k - j] after a load or a restart.
-  localparam PAIR_COUNT = 10;
+  // alt_q[k - j] after a load or a restart. Where A(m) was clamped, a lane
+  // k >= 1 clamps as well, and the sums from A(m - 1) give the bound. In the
+  // clock after a commit that restarted, the old lanes take
+  // alt_q[4 - j + k], chosen at the commit.
+  reg [HCE_LANES*POS_WIDTH-1:0] after_lane_q;
+  reg [HCE_LANES-1:0] after_lane_out_q;
 
-  // Pairs (j, k) in the order (0, 0) (0, 1) (0, 2) (0, 3) (1, 1) (1, 2)
-  // (1, 3) (2, 2) (2, 3) (3, 3). The pairs (k, k) are also the old lanes.
-  function integer pair_index;
-    input integer first;
-    input integer column;
-    begin
-      pair_index = first * HCE_LANES - (first * (first - 1)) / 2 + column - first;
+  generate
+    for (j = 0; j < HCE_LANES; j = j + 1) begin : g_after_lane
+      localparam [HCE_LANE_BITS:0] LANE = j;
+      wire [HCE_LANE_BITS:0] distance = LANE + HCE_LANES - {1'b0, commit_lane};
+      wire [DW-1:0] value = alt_q[distance*DW+:DW];
+      wire unused_value = &{1'b0, value[FRAC_DROP-1:0]};
+
+      always @(posedge clk) begin
+        after_lane_q[j*POS_WIDTH+:POS_WIDTH] <= value[DW-1:FRAC_DROP];
+        after_lane_out_q[j]                  <= alt_out_q[{1'b0, distance}];
+      end
     end
-  endfunction
-
-  wire [PAIR_COUNT*STEP_WIDTH-1:0] pair_steps = {
-    rate3_q,
-    step_2_1_q[STEP_WIDTH-1:0],
-    rate_x2,
-    step_1_2_q[STEP_WIDTH-1:0],
-    step_1_1_q[STEP_WIDTH-1:0],
-    rate_x1,
-    next_rate3_q[STEP_WIDTH-1:0],
-    next_x2,
-    next_x1,
-    {STEP_WIDTH{1'b0}}
-  };
+  endgenerate
 
   reg [PAIR_COUNT*POS_WIDTH-1:0] pair_s3;
   reg [PAIR_COUNT-1:0] pair_out_s3;
@@ -593,22 +683,28 @@ module hce_tap_accum #(
   genvar pair;
   generate
     for (pair = 0; pair < PAIR_COUNT; pair = pair + 1) begin : g_pair
-      wire [DW-1:0] sum;
-      wire over;
-      wire under;
+      wire [DW-1:0] sum = far_sum[(LOOP_SUMS+pair)*DW+:DW];
       wire unused_fraction = &{1'b0, sum[FRAC_DROP-1:0]};
+      reg [POS_WIDTH-1:0] value;
+      reg value_out;
+      integer old_lane;
 
-      hce_tap_dsum u_pair (
-          .base (delay_q),
-          .step (pair_steps[pair*STEP_WIDTH+:STEP_WIDTH]),
-          .sum  (sum),
-          .over (over),
-          .under(under)
-      );
+      // Old lanes after a restart. Lane 0 of an old set never clamps, though
+      // its sum from A(m - 1) does where A(m) was clamped.
+      always @* begin
+        value     = sum[DW-1:FRAC_DROP];
+        value_out = (pair != 0) & far_out[LOOP_SUMS+pair];
+        for (old_lane = 0; old_lane < HCE_LANES; old_lane = old_lane + 1) begin
+          if (pair == pair_index(old_lane, old_lane) && sel_after_alt) begin
+            value     = after_lane_q[old_lane*POS_WIDTH+:POS_WIDTH];
+            value_out = after_lane_out_q[old_lane];
+          end
+        end
+      end
 
       always @(posedge clk) begin
-        pair_s3[pair*POS_WIDTH+:POS_WIDTH] <= sum[DW-1:FRAC_DROP];
-        pair_out_s3[pair]                  <= over | under;
+        pair_s3[pair*POS_WIDTH+:POS_WIDTH] <= value;
+        pair_out_s3[pair]                  <= value_out;
       end
     end
   endgenerate
@@ -644,7 +740,7 @@ module hce_tap_accum #(
 
       always @(posedge clk) begin
         new_s3[lane]                      <= is_new;
-        alt_sel_s3[lane]                  <= is_new & use_alt[commit_lane];
+        alt_sel_s3[lane]                  <= is_new & loop_alt[commit_lane];
         alt_s3[lane*POS_WIDTH+:POS_WIDTH] <= alt[DW-1:FRAC_DROP];
         alt_out_s3[lane]                  <= alt_out_q[{2'b00, distance}];
         offset_s3[lane*OW+:OW]            <= (is_new & load_offset_q) ? offset_load_q : offset_q;
