@@ -832,18 +832,30 @@ module hce_tap_accum #(
   // ==========================================================================
   // Integer delay and fraction per output, registered at E(m + 5)
   // ==========================================================================
+  // The integer part is summed for both carries out of the fraction, so that
+  // the Array offset adds no carry chain longer than the fraction.
+  localparam POS_HIGH = POS_WIDTH - HCE_MU_WIDTH;
+  localparam OFFSET_HIGH = HCE_OFFSET_WIDTH - HCE_MU_WIDTH;
+
   generate
     for (lane = 0; lane < HCE_LANES; lane = lane + 1) begin : g_position
       for (o = 0; o < OUTPUTS; o = o + 1) begin : g_output
         localparam ELEMENT = o * HCE_LANES + lane;
-        wire [POS_WIDTH:0] position =
-            {1'b0, position_s4[lane*POS_WIDTH+:POS_WIDTH]}
-            + {{(POS_WIDTH + 1 - HCE_OFFSET_WIDTH){1'b0}},
-               offset_s4[ELEMENT*HCE_OFFSET_WIDTH+:HCE_OFFSET_WIDTH]};
+        wire [POS_WIDTH-1:0] base = position_s4[lane*POS_WIDTH+:POS_WIDTH];
+        wire [HCE_OFFSET_WIDTH-1:0] offset =
+            offset_s4[ELEMENT*HCE_OFFSET_WIDTH+:HCE_OFFSET_WIDTH];
+        wire [HCE_MU_WIDTH:0] fraction =
+            {1'b0, base[HCE_MU_WIDTH-1:0]} + {1'b0, offset[HCE_MU_WIDTH-1:0]};
+        wire [POS_HIGH:0] whole0 = {1'b0, base[POS_WIDTH-1:HCE_MU_WIDTH]}
+            + {{(POS_HIGH + 1 - OFFSET_HIGH) {1'b0}}, offset[HCE_OFFSET_WIDTH-1:HCE_MU_WIDTH]};
+        wire [POS_HIGH+1:0] whole1 = {1'b0, base[POS_WIDTH-1:HCE_MU_WIDTH], 1'b1}
+            + {{(POS_HIGH + 1 - OFFSET_HIGH) {1'b0}}, offset[HCE_OFFSET_WIDTH-1:HCE_MU_WIDTH], 1'b1};
+        wire unused_whole1 = whole1[0];
 
         always @(posedge clk) begin
-          n_s5[ELEMENT*HCE_INT_WIDTH+:HCE_INT_WIDTH] <= position[POS_WIDTH-:HCE_INT_WIDTH];
-          mu_s5[ELEMENT*HCE_MU_WIDTH+:HCE_MU_WIDTH]  <= position[HCE_MU_WIDTH-1:0];
+          n_s5[ELEMENT*HCE_INT_WIDTH+:HCE_INT_WIDTH] <=
+              fraction[HCE_MU_WIDTH] ? whole1[POS_HIGH+1:1] : whole0;
+          mu_s5[ELEMENT*HCE_MU_WIDTH+:HCE_MU_WIDTH] <= fraction[HCE_MU_WIDTH-1:0];
         end
       end
     end
