@@ -106,7 +106,6 @@ module hce_tap_accum #(
   reg                       lanes_valid_q;
 
   wire [    STEP_WIDTH-1:0] rate_x1 = times1(rate_q);
-  wire [    STEP_WIDTH-1:0] rate_x2 = times2(rate_q);
   wire [    STEP_WIDTH-1:0] rate_x4 = times4(rate_q);
   wire [            SW-1:0] rate_x8 = times8(rate_q);
 
@@ -162,7 +161,7 @@ module hce_tap_accum #(
   // lane k of the clock after it Z(j, k) = j R + (4 - j + k) R'. Every step
   // sum takes two clocks, the low half and its carry first, and none is more
   // than two sums deep. The operands hold still while the record is pending.
-  localparam SUMS = 31;
+  localparam SUMS = 34;
 
   wire [SUMS*SW-1:0] sum_a;
   wire [SUMS*SW-1:0] sum_b;
@@ -180,11 +179,10 @@ module hce_tap_accum #(
   wire [SW-1:0] step_3_1_q;
   wire [4*SW-1:0] commit_steps;
   wire [4*SW-1:0] after_steps;
-  wire [HCE_LANES*4*SW-1:0] old_lane_steps;
+  wire [HCE_LANES*4*SW-1:0] after_lane_steps;
   wire [6*SW-1:0] new_lane_steps;
 
   wire [SW-1:0] rate_wide1 = widen(rate_x1);
-  wire [SW-1:0] rate_wide2 = widen(rate_x2);
   wire [SW-1:0] rate_wide3 = widen(rate3_q);
   wire [SW-1:0] rate_wide4 = widen(rate_x4);
   wire [SW-1:0] next_wide1 = widen(next_x1);
@@ -193,15 +191,18 @@ module hce_tap_accum #(
 
   // 7 R' is 8 R' + 1 - (R' + 1), the low bit of 8 R' being free
   assign sum_a = {
-    rate_wide3,
-    rate_wide3,
-    rate_wide3,
-    rate_wide2,
-    rate_wide2,
-    rate_wide2,
-    rate_wide1,
-    rate_wide1,
-    rate_wide1,
+    rate7_q,
+    rate7_q,
+    rate7_q,
+    rate6_q,
+    rate6_q,
+    rate6_q,
+    rate5_q,
+    rate5_q,
+    rate5_q,
+    rate_wide4,
+    rate_wide4,
+    rate_wide4,
     rate6_q,
     rate5_q,
     rate5_q,
@@ -236,6 +237,9 @@ module hce_tap_accum #(
     next_rate6_q,
     next_rate5_q,
     next_wide4,
+    next_rate7_q,
+    next_rate6_q,
+    next_rate5_q,
     next_wide1,
     next_wide2,
     next_wide1,
@@ -281,31 +285,28 @@ module hce_tap_accum #(
   assign next_rate10_q = sum_q[14*SW+:SW];
   assign next_rate11_q = sum_q[15*SW+:SW];
 
-  wire [SW-1:0] step_2_2 = {step_1_1_q[SW-2:0], 1'b0};
   wire [SW-1:0] step_2_6 = {step_1_3_q[SW-2:0], 1'b0};
+  wire unused_step_top = step_1_3_q[SW-1];
 
   // V(0) to V(3), then P(0) to P(3)
   assign commit_steps = {sum_q[10*SW+:SW], sum_q[9*SW+:SW], sum_q[8*SW+:SW], sum_q[7*SW+:SW]};
   assign after_steps = {sum_q[12*SW+:SW], step_2_6, sum_q[11*SW+:SW], next_x8};
 
-  // Z(j, k) for k = 0 to 3, each for j = 0 to 3
-  assign old_lane_steps = {
+  // W(j, k) = 4 R + Z(j, k) for k = 0 to 3, each for j = 0 to 3
+  assign after_lane_steps = {
+    sum_q[33*SW+:SW],
     sum_q[30*SW+:SW],
     sum_q[27*SW+:SW],
     sum_q[24*SW+:SW],
-    next_rate7_q,
+    sum_q[32*SW+:SW],
     sum_q[29*SW+:SW],
     sum_q[26*SW+:SW],
     sum_q[23*SW+:SW],
-    next_rate6_q,
+    sum_q[31*SW+:SW],
     sum_q[28*SW+:SW],
     sum_q[25*SW+:SW],
     sum_q[22*SW+:SW],
-    next_rate5_q,
-    step_3_1_q,
-    step_2_2,
-    step_1_3_q,
-    next_wide4
+    commit_steps
   };
 
   // 4 R + j R + (k - j) R' for the pairs (0, 1) (0, 2) (0, 3) (1, 2) (1, 3)
@@ -450,18 +451,9 @@ module hce_tap_accum #(
     end
   endfunction
 
-  // The old lanes add (4 + k) R, or Z(j, k) in a commit clock
+  // The old lanes add (4 + k) R
   genvar j;
-  wire [HCE_LANES*SW-1:0] run_lane_steps = {rate7_q, rate6_q, rate5_q, rate_wide4};
-  wire [HCE_LANES*SW-1:0] old_steps;
-
-  generate
-    for (j = 0; j < HCE_LANES; j = j + 1) begin : g_old_step
-      wire [HCE_LANES*SW-1:0] choices = old_lane_steps[j*HCE_LANES*SW+:HCE_LANES*SW];
-
-      assign old_steps[j*SW+:SW] = commit ? choices[commit_lane*SW+:SW] : run_lane_steps[j*SW+:SW];
-    end
-  endgenerate
+  wire [HCE_LANES*SW-1:0] old_steps = {rate7_q, rate6_q, rate5_q, rate_wide4};
 
   wire [PAIR_COUNT*SW-1:0] pair_steps = {
     old_steps[3*SW+:SW],
@@ -677,6 +669,72 @@ module hce_tap_accum #(
     end
   endgenerate
 
+  // The old lanes of the clock after a commit are A(m - 2) + W(j, k), over
+  // three clocks: all sixteen low parts, then the choice by the commit lane,
+  // then the high part from the base of two clocks before.
+  reg [HCE_LANES*(LOW+1)-1:0] after_low_q;
+  reg [HCE_LANES*STEP_HIGH-1:0] after_step_high_q;
+  reg [STEP_HIGH-1:0] after_middle_q;
+  reg [UPPER-1:0] after_upper_q;
+  reg [UPPER-1:0] after_upper_inc_q;
+  reg [UPPER-1:0] after_upper_dec_q;
+  reg after_upper_ones_q;
+  reg after_upper_zero_q;
+  wire [HCE_LANES*POS_WIDTH-1:0] after_sum;
+  wire [HCE_LANES-1:0] after_sum_out;
+
+  always @(posedge clk) begin
+    after_middle_q     <= far_middle_q;
+    after_upper_q      <= far_upper_q;
+    after_upper_inc_q  <= far_upper_inc_q;
+    after_upper_dec_q  <= far_upper_dec_q;
+    after_upper_ones_q <= far_upper_ones_q;
+    after_upper_zero_q <= far_upper_zero_q;
+  end
+
+  genvar k;
+  generate
+    for (k = 0; k < HCE_LANES; k = k + 1) begin : g_after_sum
+      wire [HCE_LANES*SW-1:0] steps = after_lane_steps[k*HCE_LANES*SW+:HCE_LANES*SW];
+      wire [HCE_LANES*(LOW+1)-1:0] lows;
+
+      for (j = 0; j < HCE_LANES; j = j + 1) begin : g_first
+        reg [LOW:0] low_q;
+
+        always @(posedge clk) begin
+          low_q <= {1'b0, delay_q[LOW-1:0]} + {1'b0, steps[j*SW+:LOW]};
+        end
+
+        assign lows[j*(LOW+1)+:LOW+1] = low_q;
+      end
+
+      wire [SW-1:0] step = steps[commit_lane*SW+:SW];
+      wire unused_step_low = &{1'b0, step[LOW-1:0]};
+
+      always @(posedge clk) begin
+        after_low_q[k*(LOW+1)+:LOW+1]         <= lows[commit_lane*(LOW+1)+:LOW+1];
+        after_step_high_q[k*STEP_HIGH+:STEP_HIGH] <= step[SW-1:LOW];
+      end
+
+      wire [LOW:0] low = after_low_q[k*(LOW+1)+:LOW+1];
+      wire [STEP_HIGH-1:0] step_high = after_step_high_q[k*STEP_HIGH+:STEP_HIGH];
+      wire [STEP_HIGH:0] middle = {1'b0, after_middle_q} + {1'b0, step_high}
+          + {{STEP_HIGH{1'b0}}, low[LOW]};
+      wire negative = step_high[STEP_HIGH-1];
+      wire up = middle[STEP_HIGH] & ~negative;
+      wire down = ~middle[STEP_HIGH] & negative;
+      wire over = up & after_upper_ones_q;
+      wire under = down & after_upper_zero_q;
+      wire [UPPER-1:0] upper_sum = up ? after_upper_inc_q : (down ? after_upper_dec_q : after_upper_q);
+      wire [DW-1:0] sum = over ? DELAY_MAX :
+          (under ? {DW{1'b0}} : {upper_sum, middle[STEP_HIGH-1:0], low[LOW-1:0]});
+      wire unused_sum = &{1'b0, sum[FRAC_DROP-1:0]};
+
+      assign after_sum[k*POS_WIDTH+:POS_WIDTH] = sum[DW-1:FRAC_DROP];
+      assign after_sum_out[k] = over | under;
+    end
+  endgenerate
+
   reg [PAIR_COUNT*POS_WIDTH-1:0] pair_s3;
   reg [PAIR_COUNT-1:0] pair_out_s3;
 
@@ -689,15 +747,16 @@ module hce_tap_accum #(
       reg value_out;
       integer old_lane;
 
-      // Old lanes after a restart. Lane 0 of an old set never clamps, though
+      // Old lanes after a commit. Lane 0 of an old set never clamps, though
       // its sum from A(m - 1) does where A(m) was clamped.
       always @* begin
         value     = sum[DW-1:FRAC_DROP];
         value_out = (pair != 0) & far_out[LOOP_SUMS+pair];
         for (old_lane = 0; old_lane < HCE_LANES; old_lane = old_lane + 1) begin
-          if (pair == pair_index(old_lane, old_lane) && sel_after_alt) begin
-            value     = after_lane_q[old_lane*POS_WIDTH+:POS_WIDTH];
-            value_out = after_lane_out_q[old_lane];
+          if (pair == pair_index(old_lane, old_lane) && after_q) begin
+            value     = after_alt_q ? after_lane_q[old_lane*POS_WIDTH+:POS_WIDTH] :
+                after_sum[old_lane*POS_WIDTH+:POS_WIDTH];
+            value_out = (pair != 0) & (after_alt_q ? after_lane_out_q[old_lane] : after_sum_out[old_lane]);
           end
         end
       end
