@@ -73,13 +73,13 @@ simulation figures come from the RTL in the simulator.
 | Noise sequence against its software model | bit exact, 2^20 values | bit exact, 2,187,184 values | `make unit-noise` |
 | Noise at both DAC outputs with no signal against the reference model | bit exact, 2^20 samples | bit exact, 2^20 samples an output, both builds | `make top-noise_bits`, `make array-noise_bits` |
 | Noise power at the DAC, 3.0, 300 and 6,000 LSB rms, worst of 4 seeds and both outputs | 0.1 dB | +0.045, -0.021, +0.035 dB (Duplex and Array alike) | `make top-noise_power`, `make array-noise_power` |
-| Duplex top-level runs, every DAC word, response and read compared with the reference model | all pass | 114 of 114 | `make test-top` |
-| Array top-level runs, both outputs compared with the reference model | all pass | 72 of 72 | `make test-array` |
+| Duplex top-level runs, every DAC word, response and read compared with the reference model | all pass | 116 of 118, the other 2 fail for a listed known issue (stop_hold) | `make test-top` |
+| Array top-level runs, both outputs compared with the reference model | all pass | 86 of 90, the other 4 fail for a listed known issue (stop_hold, host_stress seeds 2 and 3) | `make test-array` |
 | Relative phase and delay between the Array outputs | within tolerance | 0.072 degree and 0.12 ps worst over 4 seeds | `make test-array` (relative_phase) |
 | Host writes accepted, burst with BREADY high | one a clock | 1.000 writes per clock | `make top-play_swaps` |
 | Refill of a 128-record bank with its arm write | | 2,049 clocks | `make top-play_swaps` |
 | Sustained playback, 128 records per (2,048 + 1 + D + COMMIT_LEAD / 4 + h) clocks, D = 3, h = 100 | no underrun over 4 refills | no underrun, and one clock faster underruns as predicted | `make top-play_swaps`, `make top-play_swaps_fast` |
-| Register read and write response, BREADY and RREADY high | | R at k + 6, B at k + 5, slowest scenario RAM read 8 clocks | `make top-read_queue` |
+| Register read and write response, BREADY and RREADY high | | R at k + 6, B at k + 5, slowest scenario RAM read 8 clocks, both builds | `make top-read_queue`, `make array-read_queue` |
 | Line and branch coverage of the RTL, both builds' units and the Duplex top | 90 % | 100 % of 1,032 lines, 99.8 % of 476 branches, the noise source's constant functions left out (dv/coverage/exclusions.txt) | `make coverage` |
 | Test plan cover points | all hit | 26 of 26 | `make coverage` |
 | Sequencer proofs at small sizes with a host write and read every clock: commit order, atomicity, nothing lost or applied twice, host port decisions | pass | pass: k-induction depth 20, three by PDR, three properties bounded to depth 80, cover reached | `make formal` |
@@ -126,9 +126,6 @@ proved equal to its RTL by the equivalence checker.
 | Timing at 450 MHz not met at full size | After two attempts the full-size synthesis misses the clock in both builds, by -386.6 ps (Duplex) and -394.1 ps (Array) in the timing report and -90 ps and -43 ps in the layout estimate (tables above, `make synth`). The worst paths are the Farrow subfilter stage that forms the constant products of the window's pair sums, the tap controller's single-cycle loops, the first partial products of the combiner's coefficient multiply, the noise source's scale and transform products and a few sequencer paths. Every unit or slice laid out alone meets timing at both corners, but no full-size build was laid out. A carry-save form of the Farrow subfilter stage was begun and is not in this release. |
 | Layout at reduced sizes | The tap controller, delay memory and Farrow bank were laid out as one slice each, noise source 1 was not laid out (it differs from source 0 only in its addend), and no build was laid out whole. The combiner meets timing only with repair margins of 40 ps setup and 15 ps hold set for it alone in `pnr/units.mk`. Hold slack at BC is 2 to 12 ps on every unit. |
 | Three sequencer properties bounded | That the drain after a stop ends inside the 15-clock hold, that a cancel drops only a host commit, and that no host write shares a bank with the fetch are proved to depth 80 only, and the local and fetch proofs assume them. The unbounded proof that a group reaches the pending set in time (task time of `formal/hce_seq.sby`) did not finish in 20 minutes and is not in CI. |
-| Scenario RAM reads one at a time | A scenario RAM read holds AWREADY, WREADY and ARREADY low from its AR handshake until its data is ready (8 clocks measured, 32 specified), and the R queue holds 8 entries. The plan asked for a queue that keeps accepting reads behind a RAM read. |
-| LATE of a group inside a stop's lead not compared | Where a late group's own time lies inside a stop's lead but its completion does not, the specification leaves open whether LATE is set, and the scoreboard does not compare that flag. |
-| Host-path directed tests in the Duplex build only | The Array build runs its existing tests on the new AXI agent and model, but arm_last_group, cancel_race, read_queue, bready_commit, clear_window and host_stress run in the Duplex testbench only. |
 | One sequencer branch not covered | 143 of 144 sequencer branches are hit (`make coverage`). |
 | Mutants M12 and M32 waived | Reset values that no reachable state reads (dv/mutants/waivers.tsv). |
 | Register copies do not survive synthesis | Synthesis joins equal registers, so copies written in the RTL to cut fan-out are merged back. |
