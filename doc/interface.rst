@@ -301,7 +301,8 @@ Registers
 
 The register map is 32 KiB of 32-bit registers, addressed in bytes. Address
 bits [1:0] are ignored. A write with WSTRB other than 4'b1111 is refused with
-SLVERR and changes nothing. An access to an unmapped address returns SLVERR,
+SLVERR, changes nothing and sets no status flag, ahead of every other rule of
+this document. An access to an unmapped address returns SLVERR,
 and a read of it returns zero. Reserved fields read as zero and ignore writes.
 
 Access types are RO (read only, writes refused with SLVERR), RW, WO (reads
@@ -711,7 +712,7 @@ bank that belonged to the sequencer. Stop always returns OKAY.
 A group kept by a stop takes effect within COMMIT_LEAD / 4 clocks. When the
 stop ends running playback, every command write accepted at clocks k + 1 to
 k + 15 is therefore refused with SLVERR and BUSY, ahead of any other refusal
-and whether a group was kept or not. The command writes are a host commit
+but that of a partial write strobe, and whether a group was kept or not. The command writes are a host commit
 (COMMIT_CTRL with bit 31 clear), a start or arm (PLAY_CTRL with bit 0 or 1
 set and bit 2 clear), BANKb_ARM, and writes to the staging set and the
 scenario RAM. A stop that only disarms playback armed for the trigger, or

@@ -548,8 +548,10 @@ int hce_model_write(long long k, int addr, int data, int strb)
     if (access == ACCESS_NONE)
         return HCE_MODEL_SLVERR;
 
-    /* The hold after a stop comes ahead of every other refusal */
-    if (hce_playback_built && hce_seq_busy(k) && command_write(addr, (uint32_t)data))
+    /* The hold after a stop comes ahead of every other refusal but a partial
+     * strobe, which sets no flag */
+    if (hce_playback_built && (strb & 0xF) == 0xF && hce_seq_busy(k)
+        && command_write(addr, (uint32_t)data))
         return refuse(HCE_ST_BUSY, k);
 
     /* Before playback is built its addresses answer as a programming error.

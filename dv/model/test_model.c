@@ -1614,7 +1614,8 @@ static void test_playback_banks(void)
           && rd_bit(A_STATUS, HCE_ST_PROG_ERR) == 0, "bank arming held after the stop");
     CHECK(wr(A_SCEN + 4, 1) == SLVERR && wr(A_STAGE, 1) == SLVERR && wr(A_PLAY_CTRL, 2) == SLVERR
           && rd_bit(A_STATUS, HCE_ST_PROG_ERR) == 0, "RAM, staging and arm writes held as busy");
-    CHECK(wr_strobe(A_STAGE, 1, 0x3) == SLVERR, "held ahead of a partial strobe");
+    CHECK(wr(A_STATUS, 1u << HCE_ST_BUSY) == OKAY && wr_strobe(A_STAGE, 1, 0x3) == SLVERR
+          && rd_bit(A_STATUS, HCE_ST_BUSY) == 0, "a partial strobe in the hold sets no flag");
     CHECK(wr(A_COMMIT_CTRL, 0x80000000u) == OKAY && wr(A_PLAY_CTRL, 4) == OKAY
           && wr(A_IRQ_EN, 0) == OKAY, "cancel, stop and register writes not held");
     CHECK(rd(A_STAGE, &data, &mask) == OKAY && mask == 0, "staging read undefined in the hold");

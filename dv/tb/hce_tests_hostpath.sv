@@ -1105,8 +1105,11 @@ package hce_tests_hostpath_pkg;
       if (distance >= 1 && distance <= PATH_STOP_BUSY) begin
         hits[kind]++;
         scoreboard.check(item.resp == PATH_SLVERR, {what, " refused"});
+        // A partial strobe is refused ahead of the hold and sets no flag
         expect_flags((32'd1 << HCE_ST_BUSY) | (32'd1 << HCE_ST_PROG_ERR) | (32'd1 << HCE_ST_LATE),
-                     32'd1 << HCE_ST_BUSY, what);
+                     (kind == "staging strobe" || kind == "RAM strobe") ? 32'd0
+                                                                         : 32'd1 << HCE_ST_BUSY,
+                     what);
       end
       $display("%s: %s", what, (item.resp == PATH_OKAY) ? "OKAY" : "SLVERR");
       until_clock(stop.accept_k + PATH_STOP_BUSY + 4);
