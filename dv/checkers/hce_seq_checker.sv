@@ -10,7 +10,12 @@ module hce_seq_checker #(
     parameter int BANK_RECORDS = 128,
     parameter int STABLE_BEFORE = 8,
     parameter int APPLY_DELAY = 3,
-    parameter int FETCH_BOUND = 20
+    parameter int FETCH_BOUND = 20,
+    parameter int STOP_HOLD = 15,
+    parameter int SPACING = 128,
+    parameter int FIRST_SLACK = 20,
+    parameter int COMMIT_LEAD = 64,
+    parameter int FETCH_LAST = (GROUP_MAX + 2 > 10) ? GROUP_MAX + 2 : 10
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -67,7 +72,25 @@ module hce_seq_checker #(
     input logic [$clog2(BANK_RECORDS)-1:0] fetch_record,
     input logic [                   511:0] fetch_data,
     input logic                            fetch_active,
-    input logic                            fetch_staged
+    input logic                            fetch_staged,
+    input logic [                     4:0] stop_hold_count,
+    input logic [                     2:1] host_accepted,
+    input logic                            pend_bank,
+    input logic                            pend_end_bank,
+    input logic                            fetch_end_bank,
+    input logic                            fetch_overflow,
+    input logic [                     7:1] fetch_stage_done,
+    input logic [                     1:0] fetch_limit_init,
+    input logic [          TIME_WIDTH-1:0] fetch_limit,
+    input logic                            play_first,
+    input logic [          TIME_WIDTH-1:0] play_start_time,
+    input logic [          TIME_WIDTH-1:0] bank0_arm_time,
+    input logic [          TIME_WIDTH-1:0] bank1_arm_time,
+    input logic [          TIME_WIDTH-1:0] stop_count,
+    input logic                            fetch_scenario_end,
+    input logic                            slot_mark_drain,
+    input logic [          TIME_WIDTH-1:0] fetch_time,
+    input logic                            play_armed
 );
 
   // The first edge is not judged. With a random start state a reset net that
@@ -388,14 +411,197 @@ module hce_seq_checker #(
   else $fatal(1, "a_no_bank_clash");
 
   // A stop drains the group being fetched within the clocks in which host
-  // commands are refused, so no host write meets a draining fetch
+  // commands are refused, so no host write meets a draining fetch. The age
+  // of the fetch and the hold add to at least the hold loaded by the stop.
   a_drain_in_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !judged)
-      stopping && !$past(stop_cmd) |-> stop_hold)
+  assert property (@(posedge clk) disable iff (!rst_n || !judged) stopping |-> stop_hold)
   else $fatal(1, "a_drain_in_hold");
   a_commit_when_free :
   assert property (@(posedge clk) disable iff (!rst_n || !judged)
       commit_cmd |-> !stop_hold && !stopping)
   else $fatal(1, "a_commit_when_free");
+  a_drain_fetch_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      stopping && fetch_active && !fetch_staged |-> stop_hold_count + fetch_age >= STOP_HOLD + 1)
+  else $fatal(1, "a_drain_fetch_hold");
+  a_drain_staged_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      stopping && fetch_staged |-> stop_hold_count >= STOP_HOLD - FETCH_LAST)
+  else $fatal(1, "a_drain_staged_hold");
+  a_drain_done_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      stopping && !fetch_active |-> stop_hold_count >= 1)
+  else $fatal(1, "a_drain_done_hold");
+  a_drain_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      stopping && pend_armed |-> pend_drain && !fetch_active)
+  else $fatal(1, "a_drain_slot");
+  a_fetch_last :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged) fetch_age <= FETCH_LAST)
+  else $fatal(1, "a_fetch_last");
+
+  // A group kept or drained after a stop and inside the stop's lead ends
+  // before the hold does, and one outside it is dropped by the judge
+  a_drain_slot_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      pend_armed && pend_drain |-> stop_hold)
+  else $fatal(1, "a_drain_slot_hold");
+  // The stop count a kept or drained group is judged against. A later stop
+  // moves the count only after the judge has decided.
+  logic drain_mark;
+  logic [TIME_WIDTH-1:0] drain_base;
+  wire [TIME_WIDTH-1:0] drain_count = drain_mark ? stop_count : drain_base;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) drain_mark <= 1'b0;
+    else drain_mark <= slot_mark_drain || (transfer && stopping);
+  end
+
+  always @(posedge clk) begin
+    if (drain_mark) drain_base <= stop_count;
+  end
+
+  a_drain_slot_ends :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      pend_armed && pend_drain &&
+      {1'b0, pend_time} < {1'b0, drain_count} + (TIME_WIDTH + 1)'(COMMIT_LEAD) |->
+      {1'b0, pend_clock} + CW'(APPLY_DELAY + 1) <= {1'b0, count_clock} + stop_hold_count)
+  else $fatal(1, "a_drain_slot_ends");
+  a_fetch_when_playing :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      fetch_active |-> play_running || stopping)
+  else $fatal(1, "a_fetch_when_playing");
+
+  // The fetch reads the bank after the slot's group, found from the slot's
+  // bank and its bank end
+  wire next_bank = pend_end_bank ? !pend_bank : pend_bank;
+  wire fetch_next_bank = fetch_end_bank ? !fetch_bank : fetch_bank;
+
+  a_fetch_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      !play_running && !stopping |-> !group_bank && group_first == '0 && !fetch_scenario_end)
+  else $fatal(1, "a_fetch_idle");
+  a_armed_bank :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged) play_armed |-> owned[0])
+  else $fatal(1, "a_armed_bank");
+  a_first_fetch_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      play_running && play_first && !fetch_active |->
+      owned[0] && !group_bank && group_first == '0 && !fetch_scenario_end)
+  else $fatal(1, "a_first_fetch_ready");
+  a_fetch_read_owned :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      fetch_req && !stopping |-> owned[fetch_bank])
+  else $fatal(1, "a_fetch_read_owned");
+  a_fetch_pointer_bank :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      play_running && fetch_active && !fetch_overflow |-> group_bank == fetch_next_bank)
+  else $fatal(1, "a_fetch_pointer_bank");
+  a_fetch_after_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      play_running && fetch_active && !fetch_overflow && !play_first |-> fetch_bank == next_bank)
+  else $fatal(1, "a_fetch_after_slot");
+  a_pointer_after_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      play_running && !fetch_active && !play_first |-> group_bank == next_bank)
+  else $fatal(1, "a_pointer_after_slot");
+
+  // --------------------------------------------------------------------------
+  // Cancel
+  // --------------------------------------------------------------------------
+  // A cancel drops only a host commit still in the slot. A host commit stays
+  // live after its apply, when its clock has passed.
+  a_cancel_host_only :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      cancel_drop |-> pend_armed && !pend_group)
+  else $fatal(1, "a_cancel_host_only");
+  a_host_live_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      host_live && !(pend_armed && !pend_group) |->
+      !pend_armed && pend_clock + CW'(APPLY_DELAY + 1) <= count_clock)
+  else $fatal(1, "a_host_live_slot");
+  a_group_not_live :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      pend_armed && pend_group |-> !host_live)
+  else $fatal(1, "a_group_not_live");
+  a_accepted_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      host_live && host_accepted != 2'b00 |-> pend_armed && !pend_group)
+  else $fatal(1, "a_accepted_in_slot");
+
+  // --------------------------------------------------------------------------
+  // Group time
+  // --------------------------------------------------------------------------
+  // The group being fetched takes its limit from the group before it, or
+  // from the start time for the first group. Its fetch starts no later than
+  // the clock of the group before it, unless the next bank was armed too
+  // late and playback ends with an underrun first.
+  wire playing = play_running || stopping;
+  wire [TIME_WIDTH:0] arm_time_next = {1'b0, pend_bank ? bank0_arm_time : bank1_arm_time};
+  wire bank_late = pend_armed && pend_group && pend_end_bank &&
+      arm_time_next + (TIME_WIDTH + 1)'(4 * 16) > {1'b0, pend_time};
+  wire group_fetched = fetch_active && !fetch_overflow;
+
+  logic [CW-1:0] fetch_start_clock;
+  always @(posedge clk) begin
+    if (group_start) fetch_start_clock <= count_clock;
+  end
+
+  a_stages_when_active :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      fetch_stage_done != 7'd0 |-> fetch_active)
+  else $fatal(1, "a_stages_when_active");
+  wire [TIME_WIDTH-1:0] base_time = (play_first ? play_start_time : pend_time) + TIME_WIDTH'(SPACING);
+
+  a_limit_after_stage :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      fetch_stage_done[7] |-> fetch_limit == group_time + TIME_WIDTH'(SPACING))
+  else $fatal(1, "a_limit_after_stage");
+  a_limit_from_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      playing && !play_first && !fetch_stage_done[7] |-> fetch_limit == base_time)
+  else $fatal(1, "a_limit_from_slot");
+  a_limit_from_start :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      playing && play_first && !fetch_stage_done[7] && fetch_limit_init == 2'b00 |->
+      fetch_limit == base_time)
+  else $fatal(1, "a_limit_from_start");
+  a_done_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      playing && fetch_stage_done[5] && !group_late |->
+      group_time == fetch_time && group_time >= base_time)
+  else $fatal(1, "a_done_on_time");
+  a_done_late :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      playing && fetch_stage_done[5] && group_late |-> group_time == base_time)
+  else $fatal(1, "a_done_late");
+  a_start_passed :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      playing |-> play_start_time <= regs_count)
+  else $fatal(1, "a_start_passed");
+  a_slot_left_behind :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      play_running && !play_first && !pend_armed |->
+      pend_clock + CW'(APPLY_DELAY + 1) <= count_clock)
+  else $fatal(1, "a_slot_left_behind");
+  a_first_fetch_wait :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      play_running && play_first && !fetch_active |->
+      {1'b0, count_clock, 2'b00} <= {1'b0, play_start_time} + (TIME_WIDTH + 1)'(FIRST_SLACK))
+  else $fatal(1, "a_first_fetch_wait");
+  a_first_fetch_start :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      playing && group_fetched && play_first |->
+      {1'b0, fetch_start_clock, 2'b00} <= {1'b0, play_start_time} + (TIME_WIDTH + 1)'(FIRST_SLACK))
+  else $fatal(1, "a_first_fetch_start");
+  a_fetch_start :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      playing && group_fetched && !play_first && !bank_late |-> fetch_start_clock <= pend_clock)
+  else $fatal(1, "a_fetch_start");
+  a_staged_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      playing && fetch_staged && !fetch_overflow |->
+      group_clock >= count_clock + CW'(STABLE_BEFORE - 2))
+  else $fatal(1, "a_staged_in_time");
 
 endmodule
