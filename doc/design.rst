@@ -198,7 +198,9 @@ clock, merges the word in the next clock and stores the record at E(k + 4).
 Two writes to one record in consecutive clocks meet at an edge where the
 read result is undefined, so the second merges onto the record kept from the
 first. The host writes only banks it owns and the fetch reads only banks the
-sequencer owns, so the two never share a read port. A host read waits for a
+sequencer owns, so the two never share a read port. A drain after a stop
+reads a bank that the stop has already handed back, and the stop hold keeps
+host writes away until the drain has ended. A host read waits for a
 clock in which the fetch leaves its bank alone. The fetch reads at most 12
 records in a row, so the read keeps the 32-clock bound, which the register
 checker asserts.

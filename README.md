@@ -125,10 +125,11 @@ proved equal to its RTL by the equivalence checker.
 |---|---|
 | Timing at 450 MHz not met at full size | After two attempts the full-size synthesis misses the clock in both builds, by -386.6 ps (Duplex) and -394.1 ps (Array) in the timing report and -90 ps and -43 ps in the layout estimate (tables above, `make synth`). The worst paths are the Farrow subfilter stage that forms the constant products of the window's pair sums, the tap controller's single-cycle loops, the first partial products of the combiner's coefficient multiply, the noise source's scale and transform products and a few sequencer paths. Every unit or slice laid out alone meets timing at both corners, but no full-size build was laid out. A carry-save form of the Farrow subfilter stage was begun and is not in this release. |
 | Layout at reduced sizes | The tap controller, delay memory and Farrow bank were laid out as one slice each, noise source 1 was not laid out (it differs from source 0 only in its addend), and no build was laid out whole. The combiner meets timing only with repair margins of 40 ps setup and 15 ps hold set for it alone in `pnr/units.mk`. Hold slack at BC is 2 to 12 ps on every unit. |
-| Three sequencer properties bounded | That the drain after a stop ends inside the 15-clock hold, that a cancel drops only a host commit, and that no host write shares a bank with the fetch are proved to depth 80 only, and the local and fetch proofs assume them. The unbounded proof that a group reaches the pending set in time (task time of `formal/hce_seq.sby`) did not finish in 20 minutes and is not in CI. |
+| Three sequencer properties bounded | That the drain after a stop ends inside the 15-clock hold, that a cancel drops only a host commit, and that no host write shares a bank with the fetch are proved to depth 80 only, and the local and fetch proofs assume them. The unbounded proof that a group reaches the pending set in time (task time of `formal/hce_seq.sby`) did not finish in 20 minutes and is not in CI. Two attempts at k-induction to depth 20 with invariants over the pending set, playback state, bank ownership, fetch state and stop hold passed the base case to depth 20, but induction failed on the lateness limit of the fetch after a start (first attempt: the first fetch waiting for its bank, second: the limit taken from the start time), and each run took about 15 minutes beside other jobs. The invariants run in simulation as assertions of the sequencer checker. |
 | Scenario RAM reads one at a time | A scenario RAM read holds AWREADY, WREADY and ARREADY low from its AR handshake until its data is ready (8 clocks measured, 32 specified), and the R queue holds 8 entries. The plan asked for a queue that keeps accepting reads behind a RAM read. |
 | LATE of a group inside a stop's lead not compared | Where a late group's own time lies inside a stop's lead but its completion does not, the specification leaves open whether LATE is set, and the scoreboard does not compare that flag. |
 | Host-path directed tests in the Duplex build only | The Array build runs its existing tests on the new AXI agent and model, but arm_last_group, cancel_race, read_queue, bready_commit, clear_window and host_stress run in the Duplex testbench only. |
+| Drain margin at full size not proved | With 12-record groups a fetch stays unstaged for up to 14 clocks (`make unit-seq`), so a drain whose fetch started one clock before the stop is staged with one clock of the hold left. Such a stop needs the first group of a start, whose lateness floor is still the one of the previous playback for two clocks. By count the sequencer then leaves the stopping state one clock after the hold ends. The proofs run with groups of 2 records and do not reach this case, and the sequencer unit test performs no drain. |
 | One sequencer branch not covered | 143 of 144 sequencer branches are hit (`make coverage`). |
 | Mutants M12 and M32 waived | Reset values that no reachable state reads (dv/mutants/waivers.tsv). |
 | Register copies do not survive synthesis | Synthesis joins equal registers, so copies written in the RTL to cut fan-out are merged back. |
