@@ -9,6 +9,13 @@ include tools/pnr.mk
 BUILD   := build
 SEED    ?= 1
 JOBS    ?= $(shell nproc)
+
+# A sub-make joins the jobserver of the make that calls it, and starts its own
+# with JOBS slots when it runs alone. Work started outside make, such as the
+# runs of a Python script, waits for a slot of its own through SLOT, and the
+# script that starts it lends its own slot back while it waits (SLOT --lend).
+PARALLEL = $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
+SLOT    := $(CURDIR)/.ci/slot
 UNITS   := delay_mem tap_ctrl farrow_bank combiner regs noise seq
 TOPS    := duplex
 
@@ -28,22 +35,55 @@ include dv/coverage.mk
 # Continuous integration
 # ============================================================================
 
-# Every step runs, and the closing line counts the steps that passed.
 CHECK_STEPS := lint elab model-selftest unit test-top test-array accuracy latency noise-stats coverage formal mutants
+CHECK_BUILD := $(BUILD)/check
 
+# Start order, longest first, so that the short steps fill the slots behind
+# the long ones
+CHECK_ORDER := mutants coverage formal test-top test-array accuracy noise-stats lint latency unit \
+               model-selftest elab
+CHECK_ORDER += $(filter-out $(CHECK_ORDER),$(CHECK_STEPS))
+
+# Every step runs beside the others on the JOBS slots, and writes its log to
+# build/check. The closing line counts the steps that passed, and a step with
+# no status file, because it crashed or its shared build failed, counts as
+# failed.
 check:
-	@mkdir -p $(BUILD)
-	@passed=0; failed=0; \
+	@rm -rf $(CHECK_BUILD)
+	@mkdir -p $(CHECK_BUILD)
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target \
+	  $(addprefix check-,$(filter $(CHECK_STEPS),$(CHECK_ORDER))); \
+	passed=0; failed=0; \
 	for step in $(CHECK_STEPS); do \
-	  echo "=== $$step"; \
-	  if $(MAKE) --no-print-directory $$step; then \
+	  if [ "$$(cat $(CHECK_BUILD)/$$step.status 2> /dev/null)" = 0 ]; then \
 	    passed=$$((passed + 1)); \
 	  else \
 	    failed=$$((failed + 1)); echo "STEP FAILED $$step"; \
 	  fi; \
 	done; \
+	echo "check took $$(( $$(date +%s) - start )) s"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+# Builds that several steps read are made once, ahead of them
+check-test-top check-test-array check-coverage: check-model-lib
+
+check-model-lib:
+	@$(MAKE) --no-print-directory model-lib
+
+# The proof tasks start together, so each one waits for a slot of its own
+CHECK_RUN_formal = $(SLOT) --lend $(MAKE) --no-print-directory formal SBY="$(SLOT) $(SBY)"
+
+check-%:
+	@start=$$(date +%s); \
+	$(or $(CHECK_RUN_$*),$(MAKE) --no-print-directory $*) > $(CHECK_BUILD)/$*.log 2>&1; \
+	echo $$? > $(CHECK_BUILD)/$*.status; \
+	echo $$(( $$(date +%s) - start )) > $(CHECK_BUILD)/$*.seconds
+	@echo "=== $*"
+	@cat $(CHECK_BUILD)/$*.log
+	@echo "=== $* $$(test "$$(cat $(CHECK_BUILD)/$*.status)" = 0 && echo passed || echo FAILED)," \
+	  "$$(cat $(CHECK_BUILD)/$*.seconds) s"
 
 test: model-selftest unit test-top
 
@@ -64,17 +104,14 @@ elab-unit-%:
 
 # Units run side by side, and every failure is reported
 unit:
-	@status=0; \
-	printf '%s\n' $(UNITS) | xargs -P $(JOBS) -I '{}' $(MAKE) --no-print-directory unit-'{}' \
-	  || status=1; \
-	exit $$status
+	@$(MAKE) --no-print-directory -k $(PARALLEL) --output-sync=target $(addprefix unit-,$(UNITS))
 
 # ============================================================================
 # Mutants
 # ============================================================================
 
 mutants:
-	python3 dv/mutants/run.py --jobs $(JOBS)
+	$(SLOT) --lend python3 dv/mutants/run.py --jobs $(JOBS)
 
 # ============================================================================
 # Lint and elaboration of the Duplex and Array builds
@@ -93,23 +130,33 @@ LINT_WAIVERS := lint/verilator.vlt
 # Both builds must name the same units, and only their top files differ
 LIST_UNITS = grep -v -e '^//' -e '_top\.v$$' $(1)
 
-# Both linters run on both builds, and the target fails on any finding
+# Both linters run on both builds side by side, and the target fails on any
+# finding
+LINT_RUNS := $(foreach build,$(LINT_BUILDS),lint-verilator-$(build) lint-slang-$(build))
+ELAB_RUNS := $(addprefix elab-build-,$(LINT_BUILDS))
+
+.PHONY: lint-lists $(LINT_RUNS) $(ELAB_RUNS)
+
 lint:
-	@status=0; \
-	if [ "$$($(call LIST_UNITS,$(DUPLEX_F)))" != "$$($(call LIST_UNITS,$(ARRAY_F)))" ]; then \
-	  echo "$(DUPLEX_F) and $(ARRAY_F) list different units"; status=1; \
-	fi; \
-	$(foreach build,$(LINT_BUILDS), \
-	echo "lint $($(build)_TOP)"; \
-	$(call LINT_VLT_RUN,$($(build)_TOP),$($(build)_F) $(MODELS_F),$(LINT_WAIVERS)) || status=1; \
-	$(call LINT_SLANG_RUN,$($(build)_TOP),$($(build)_F) $(MODELS_F)) || status=1;) \
-	exit $$status
+	@$(MAKE) --no-print-directory -k $(PARALLEL) --output-sync=target lint-lists $(LINT_RUNS)
+
+lint-lists:
+	@test "$$($(call LIST_UNITS,$(DUPLEX_F)))" = "$$($(call LIST_UNITS,$(ARRAY_F)))" \
+	  || { echo "$(DUPLEX_F) and $(ARRAY_F) list different units"; exit 1; }
+
+$(filter lint-verilator-%,$(LINT_RUNS)): lint-verilator-%:
+	@echo "lint $($*_TOP) verilator"
+	@$(call LINT_VLT_RUN,$($*_TOP),$($*_F) $(MODELS_F),$(LINT_WAIVERS))
+
+$(filter lint-slang-%,$(LINT_RUNS)): lint-slang-%:
+	@echo "lint $($*_TOP) slang"
+	@$(call LINT_SLANG_RUN,$($*_TOP),$($*_F) $(MODELS_F))
 
 # The macros are kept as black boxes, so their models are not judged
 elab:
 	@test -n "$(MACROS)" || (echo "no macro models in $(MODELS_F)"; exit 1)
-	@status=0; \
-	$(foreach build,$(LINT_BUILDS), \
-	echo "elab $($(build)_TOP)"; \
-	$(call ELAB_RUN,$($(build)_TOP),$($(build)_F),$(MACRO_MODELS),$(MACROS)) || status=1;) \
-	exit $$status
+	@$(MAKE) --no-print-directory -k $(PARALLEL) --output-sync=target $(ELAB_RUNS)
+
+$(ELAB_RUNS): elab-build-%:
+	@echo "elab $($*_TOP)"
+	@$(call ELAB_RUN,$($*_TOP),$($*_F),$(MACRO_MODELS),$(MACROS))

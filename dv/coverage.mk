@@ -3,7 +3,7 @@
 # ============================================================================
 
 COV_BUILD     := $(BUILD)/coverage
-COV_JOBS      ?= $(shell nproc)
+COV_JOBS      ?= $(or $(JOBS),$(shell nproc))
 COV_SEED      := 1
 COV_VERILATOR ?= verilator
 COV_MERGE     ?= verilator_coverage
@@ -15,10 +15,13 @@ COV_TOP_FILES := dv/tb/files_duplex.f
 COV_COVER     := dv/checkers/hce_cover.sv
 COV_MODEL_LIB  = $(abspath $(MODEL_BUILD))
 COV_MAKEFILE  := $(firstword $(MAKEFILE_LIST))
+COV_PARALLEL   = $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(COV_JOBS))
 
 # Large model functions are split, because the C++ compiler takes minutes
 # over the few that hold most of the design and the split costs no speed.
-COV_FLAGS     := --binary --timing --assert --coverage-line --coverage-user \
+# The C++ build is a sub-make of ours rather than Verilator's own, so that it
+# shares the job slots of the calling make.
+COV_FLAGS     := --main --exe --timing --assert --coverage-line --coverage-user \
                  --timescale 1ps/1ps --output-split-cfuncs 1000 -DHCE_SIM \
                  dv/coverage/waivers.vlt
 
@@ -55,7 +58,7 @@ coverage:
 	$(MAKE) --no-print-directory -f $(COV_MAKEFILE) model-lib > $(COV_BUILD)/model.log 2>&1 \
 	  || { tail -20 $(COV_BUILD)/model.log; status=1; }; \
 	if [ $$status -eq 0 ]; then \
-	  $(MAKE) --no-print-directory -f $(COV_MAKEFILE) -k -j $(COV_JOBS) $(COV_TARGETS) || status=1; \
+	  $(MAKE) --no-print-directory -f $(COV_MAKEFILE) -k $(COV_PARALLEL) $(COV_TARGETS) || status=1; \
 	fi; \
 	if ls $(COV_BUILD)/data/*.dat > /dev/null 2>&1; then \
 	  $(COV_MERGE) --write $(COV_BUILD)/merged.dat $(COV_BUILD)/data/*.dat \
@@ -78,10 +81,12 @@ coverage:
 cov-build-top:
 	@mkdir -p $(COV_BUILD)/top $(COV_BUILD)/data
 	@{ grep -v '\.c[[:space:]]*$$' $(COV_TOP_FILES); echo $(COV_COVER); } > $(COV_BUILD)/top/files.f
-	@$(COV_VERILATOR) $(COV_FLAGS) -j $(COV_JOBS) --top-module tb_duplex \
+	@$(COV_VERILATOR) $(COV_FLAGS) --top-module tb_duplex \
 	  -f $(COV_BUILD)/top/files.f --Mdir $(COV_BUILD)/top/obj -o tb_duplex \
 	  -LDFLAGS "-L$(COV_MODEL_LIB) -Wl,-rpath,$(COV_MODEL_LIB) -lhce_model" \
 	  > $(COV_BUILD)/top/build.log 2>&1 || { tail -30 $(COV_BUILD)/top/build.log; exit 1; }
+	@$(MAKE) -C $(COV_BUILD)/top/obj -f Vtb_duplex.mk $(COV_PARALLEL) \
+	  >> $(COV_BUILD)/top/build.log 2>&1 || { tail -30 $(COV_BUILD)/top/build.log; exit 1; }
 	@echo "coverage build tb_duplex done"
 
 # A run passes with its TEST PASSED line and a clean exit, and a failed
@@ -108,10 +113,12 @@ cov-build-unit-%:
 	    || exit 1; \
 	done
 	@grep -v '\.c[[:space:]]*$$' dv/unit/$*/files.f > $(COV_BUILD)/unit.$*/files.f
-	@$(COV_VERILATOR) $(COV_FLAGS) -j 2 --top-module tb_$* -f $(COV_BUILD)/unit.$*/files.f \
+	@$(COV_VERILATOR) $(COV_FLAGS) --top-module tb_$* -f $(COV_BUILD)/unit.$*/files.f \
 	  $$(ls $(CURDIR)/$(COV_BUILD)/unit.$*/*.o 2> /dev/null) --Mdir $(COV_BUILD)/unit.$*/obj \
 	  -o tb_$* > $(COV_BUILD)/unit.$*/build.log 2>&1 \
 	  || { tail -30 $(COV_BUILD)/unit.$*/build.log; exit 1; }
+	@$(MAKE) -C $(COV_BUILD)/unit.$*/obj -f Vtb_$*.mk $(COV_PARALLEL) \
+	  >> $(COV_BUILD)/unit.$*/build.log 2>&1 || { tail -30 $(COV_BUILD)/unit.$*/build.log; exit 1; }
 	@echo "coverage build tb_$* done"
 
 cov-unit-%: cov-build-unit-%

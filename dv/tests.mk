@@ -10,7 +10,7 @@ TOP_CASES  := dv/tests/cases/top_tests.txt
 TOP_KNOWN  := dv/tests/cases/known_issues.txt
 TOP_BENCH  := tb_duplex
 TOP_DUT    := hce_duplex_top
-TOP_JOBS   ?= $(shell nproc)
+TOP_JOBS   ?= $(or $(JOBS),$(shell nproc))
 
 # One run per case line, named <test>.<seed> or <test>.<seed>.randinit
 TOP_RUNS   := $(shell sed -e 's/\#.*//' -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$$//' \
@@ -30,9 +30,9 @@ top_command = $(SIM) -f $(TOP_FILES) --top $(TOP_BENCH) $(SIM_DEFINES) $(call to
 test-top:
 	@test -n "$(TOP_RUNS)" || (echo "no runs in $(TOP_CASES)"; exit 1)
 	@mkdir -p $(TOP_BUILD)
-	@rm -f $(TOP_BUILD)/*.log $(TOP_BUILD)/commands.txt
-	@$(foreach run,$(TOP_RUNS),echo '$(call top_command,$(run))' >> $(TOP_BUILD)/commands.txt;)
-	@xargs -P $(TOP_JOBS) -d '\n' -I '{}' sh -c '{}' < $(TOP_BUILD)/commands.txt
+	@rm -f $(TOP_BUILD)/*.log
+	@$(MAKE) --no-print-directory -k $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(TOP_JOBS)) \
+	  $(addprefix top-run-,$(TOP_RUNS)) || true
 	@passed=0; failed=0; known=0; \
 	for run in $(TOP_RUNS); do \
 	  name=$${run%%.*}; \
@@ -51,6 +51,10 @@ test-top:
 	echo "known issues failing: $$known"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+# One run of the list, judged by test-top
+top-run-%:
+	@$(call top_command,$*)
 
 # One top-level test on seed 1, as the mutant table names it (top-<test>)
 .PHONY: top-%

@@ -7,7 +7,7 @@ ARRAY_FILES  ?= dv/tb/files_array.f
 ARRAY_CASES  := dv/tests/cases/array_tests.txt
 ARRAY_BENCH  := tb_array
 ARRAY_DUT    := hce_array_top
-ARRAY_JOBS   ?= $(shell nproc)
+ARRAY_JOBS   ?= $(or $(JOBS),$(shell nproc))
 
 # One run per case line, named <test>.<seed> or <test>.<seed>.randinit
 ARRAY_RUNS   := $(shell sed -e 's/\#.*//' -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$$//' \
@@ -33,9 +33,9 @@ array_command = $(call array_folder,$(1)) && (cd $(ARRAY_BUILD)/$(1) && $(SIM) -
 test-array:
 	@test -n "$(ARRAY_RUNS)" || (echo "no runs in $(ARRAY_CASES)"; exit 1)
 	@mkdir -p $(ARRAY_BUILD)
-	@rm -f $(ARRAY_BUILD)/*.log $(ARRAY_BUILD)/commands.txt
-	@$(foreach run,$(ARRAY_RUNS),echo '$(call array_command,$(run))' >> $(ARRAY_BUILD)/commands.txt;)
-	@xargs -P $(ARRAY_JOBS) -d '\n' -I '{}' sh -c '{}' < $(ARRAY_BUILD)/commands.txt
+	@rm -f $(ARRAY_BUILD)/*.log
+	@$(MAKE) --no-print-directory -k $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(ARRAY_JOBS)) \
+	  $(addprefix array-run-,$(ARRAY_RUNS)) || true
 	@passed=0; failed=0; \
 	for run in $(ARRAY_RUNS); do \
 	  name=$${run%%.*}; \
@@ -49,6 +49,10 @@ test-array:
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+# One run of the list, judged by test-array
+array-run-%:
+	@$(call array_command,$*)
 
 # One Array test on seed 1
 .PHONY: array-%

@@ -9,18 +9,20 @@ endif
 ACCURACY_FILES ?= dv/accuracy/files.f
 ACCURACY_SEED  ?= $(or $(SEED),1)
 ACCURACY_JOBS  ?= $(or $(JOBS),$(shell nproc))
+SLOT           ?= $(CURDIR)/.ci/slot
 
 .PHONY: accuracy accuracy-sim latency
 
+# The scripts wait on their simulations, which take the job slots
 accuracy:
-	python3 dv/accuracy/measure.py --jobs $(ACCURACY_JOBS)
+	$(SLOT) --lend python3 dv/accuracy/measure.py --jobs $(ACCURACY_JOBS)
 
 latency:
-	python3 dv/accuracy/latency.py
+	$(SLOT) --lend python3 dv/accuracy/latency.py
 
 # One simulation of the case held in CASE, a folder with its stimulus and plan
 accuracy-sim:
 	@test -n "$(CASE)" || (echo "accuracy-sim needs CASE=folder"; exit 1)
-	$(SIM) -f $(ACCURACY_FILES) --top tb_accuracy $(call SIM_SEED,$(ACCURACY_SEED)) $(SIM_DEFINES) \
+	$(SLOT) $(SIM) -f $(ACCURACY_FILES) --top tb_accuracy $(call SIM_SEED,$(ACCURACY_SEED)) $(SIM_DEFINES) \
 	  +CASE=$(CASE) > $(CASE)/sim.log 2>&1 || (tail -20 $(CASE)/sim.log; exit 1)
 	@grep -q "^RUN DONE" $(CASE)/sim.log || (tail -20 $(CASE)/sim.log; exit 1)

@@ -19,7 +19,10 @@ counts killed mutants as passed and every other row as failed.
 
 import argparse
 import concurrent.futures
+import contextlib
+import os
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -61,6 +64,25 @@ def locate(lines, index, old):
     return min(matches, key=lambda number: abs(number - index))
 
 
+@contextlib.contextmanager
+def job_slot():
+    """Holds a token of the calling make's jobserver, if there is one, so
+    that the wall-clock limit counts only the mutant's own run."""
+    found = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+    if not found:
+        yield
+        return
+    fifo = os.open(found.group(1), os.O_RDWR)
+    try:
+        token = os.read(fifo, 1)
+        try:
+            yield
+        finally:
+            os.write(fifo, token)
+    finally:
+        os.close(fifo)
+
+
 def make_copy(row):
     target = WORK / row["id"]
     if target.exists():
@@ -84,6 +106,11 @@ def make_copy(row):
 
 
 def run_one(row):
+    with job_slot():
+        return run_mutant(row)
+
+
+def run_mutant(row):
     target = make_copy(row)
     if target is None:
         return row["id"], "line gone", ""
