@@ -8,6 +8,8 @@ SIM_SEED      = --seed $(1)
 SIM_RANDINIT  = --two-state=random:$(1) --two-state-module $(2)
 SIM_DEFINES   = -DHCE_SIM
 SIM_ELAB     ?= poppy elab
+# Shared library of DPI functions, $(1) its file
+SIM_DPI_LIB   = -sv_lib $(basename $(1))
 
 # Lint
 VERILATOR    ?= verilator
