@@ -16,10 +16,23 @@ TOP_JOBS   ?= $(or $(JOBS),$(shell nproc))
 TOP_RUNS   := $(shell sed -e 's/\#.*//' -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$$//' \
                 -e '/^$$/d' -e 's/[[:space:]][[:space:]]*/./g' $(TOP_CASES) 2>/dev/null)
 
+# Runs of the longest tests start first, so that none is left alone at the end
+TOP_LONG   := noise_power host_stress noise_bits play_random
+TOP_ORDER   = $(filter $(addsuffix .%,$(TOP_LONG)),$(TOP_RUNS)) \
+              $(filter-out $(addsuffix .%,$(TOP_LONG)),$(TOP_RUNS))
+
+# The runs load the reference model from its library, built once, rather
+# than each compiling its sources
+TOP_SIM_F  := $(TOP_BUILD)/files.f
+
+$(TOP_SIM_F): $(TOP_FILES)
+	@mkdir -p $(@D)
+	@$(call model_files_f,$(TOP_FILES),$@)
+
 top_word    = $(word $(2),$(subst ., ,$(1)))
 top_options = $(call SIM_SEED,$(call top_word,$(1),2)) \
               $(if $(call top_word,$(1),3),$(call SIM_RANDINIT,$(call top_word,$(1),2),$(TOP_DUT)))
-top_command = $(SIM) -f $(TOP_FILES) --top $(TOP_BENCH) $(SIM_DEFINES) $(call top_options,$(1)) \
+top_command = $(SIM) -f $(TOP_SIM_F) $(call SIM_DPI_LIB,$(abspath $(MODEL_LIB))) --top $(TOP_BENCH) $(SIM_DEFINES) $(call top_options,$(1)) \
               +TEST=$(call top_word,$(1),1) > $(TOP_BUILD)/$(1).log 2>&1; \
               echo "simulator exit $$?" >> $(TOP_BUILD)/$(1).log
 
@@ -32,7 +45,7 @@ test-top:
 	@mkdir -p $(TOP_BUILD)
 	@rm -f $(TOP_BUILD)/*.log
 	@$(MAKE) --no-print-directory -k $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(TOP_JOBS)) \
-	  $(addprefix top-run-,$(TOP_RUNS)) || true
+	  $(addprefix top-run-,$(TOP_ORDER)) || true
 	@passed=0; failed=0; known=0; \
 	for run in $(TOP_RUNS); do \
 	  name=$${run%%.*}; \
@@ -53,18 +66,18 @@ test-top:
 	test $$failed -eq 0
 
 # One run of the list, judged by test-top
-top-run-%:
+top-run-%: $(TOP_SIM_F) $(MODEL_LIB)
 	@$(call top_command,$*)
 
 # One top-level test on seed 1, as the mutant table names it (top-<test>)
 .PHONY: top-%
-top-%:
+top-%: $(TOP_SIM_F) $(MODEL_LIB)
 	@mkdir -p $(TOP_BUILD)
 	@$(call top_command,$*.1)
 	@grep -q "^TEST PASSED $*$$" $(TOP_BUILD)/$*.1.log && grep -q "^simulator exit 0$$" $(TOP_BUILD)/$*.1.log \
 	  || (tail -20 $(TOP_BUILD)/$*.1.log; exit 1)
 	@echo "top $* passed"
 
-elab-top-%:
+elab-top-%: $(TOP_SIM_F) $(MODEL_LIB)
 	@mkdir -p $(TOP_BUILD)
 	@$(SIM_ELAB) -f $(TOP_FILES) --top $(TOP_BENCH) $(SIM_DEFINES) > $(TOP_BUILD)/elab.log 2>&1

@@ -13,6 +13,19 @@ ARRAY_JOBS   ?= $(or $(JOBS),$(shell nproc))
 ARRAY_RUNS   := $(shell sed -e 's/\#.*//' -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$$//' \
                   -e '/^$$/d' -e 's/[[:space:]][[:space:]]*/./g' $(ARRAY_CASES) 2>/dev/null)
 
+# Runs of the longest tests start first, so that none is left alone at the end
+ARRAY_LONG   := noise_power noise_bits
+ARRAY_ORDER   = $(filter $(addsuffix .%,$(ARRAY_LONG)),$(ARRAY_RUNS)) \
+                $(filter-out $(addsuffix .%,$(ARRAY_LONG)),$(ARRAY_RUNS))
+
+# The runs load the reference model from its library, built once, rather
+# than each compiling its sources
+ARRAY_SIM_F  := $(ARRAY_BUILD)/files.f
+
+$(ARRAY_SIM_F): $(ARRAY_FILES)
+	@mkdir -p $(@D)
+	@$(call model_files_f,$(ARRAY_FILES),$@)
+
 # Every run works in its own folder, which links rtl and dv. The simulator
 # builds the model sources in its working folder, and runs that share one
 # can lose each other's intermediate files.
@@ -21,7 +34,8 @@ array_options = $(call SIM_SEED,$(call array_word,$(1),2)) \
                 $(if $(call array_word,$(1),3),$(call SIM_RANDINIT,$(call array_word,$(1),2),$(ARRAY_DUT)))
 array_folder  = mkdir -p $(ARRAY_BUILD)/$(1) && ln -sfn $(CURDIR)/rtl $(ARRAY_BUILD)/$(1)/rtl \
                 && ln -sfn $(CURDIR)/dv $(ARRAY_BUILD)/$(1)/dv
-array_command = $(call array_folder,$(1)) && (cd $(ARRAY_BUILD)/$(1) && $(SIM) -f $(ARRAY_FILES) \
+array_command = $(call array_folder,$(1)) && (cd $(ARRAY_BUILD)/$(1) && $(SIM) -f $(abspath $(ARRAY_SIM_F)) \
+                $(call SIM_DPI_LIB,$(abspath $(MODEL_LIB))) \
                 --top $(ARRAY_BENCH) $(SIM_DEFINES) $(call array_options,$(1)) \
                 +TEST=$(call array_word,$(1),1)) > $(ARRAY_BUILD)/$(1).log 2>&1; \
                 echo "simulator exit $$?" >> $(ARRAY_BUILD)/$(1).log
@@ -35,7 +49,7 @@ test-array:
 	@mkdir -p $(ARRAY_BUILD)
 	@rm -f $(ARRAY_BUILD)/*.log
 	@$(MAKE) --no-print-directory -k $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(ARRAY_JOBS)) \
-	  $(addprefix array-run-,$(ARRAY_RUNS)) || true
+	  $(addprefix array-run-,$(ARRAY_ORDER)) || true
 	@passed=0; failed=0; \
 	for run in $(ARRAY_RUNS); do \
 	  name=$${run%%.*}; \
@@ -51,12 +65,12 @@ test-array:
 	test $$failed -eq 0
 
 # One run of the list, judged by test-array
-array-run-%:
+array-run-%: $(ARRAY_SIM_F) $(MODEL_LIB)
 	@$(call array_command,$*)
 
 # One Array test on seed 1
 .PHONY: array-%
-array-%:
+array-%: $(ARRAY_SIM_F) $(MODEL_LIB)
 	@mkdir -p $(ARRAY_BUILD)
 	@$(call array_command,$*.1)
 	@grep -q "^TEST PASSED $*$$" $(ARRAY_BUILD)/$*.1.log \
@@ -64,6 +78,6 @@ array-%:
 	  || (tail -20 $(ARRAY_BUILD)/$*.1.log; exit 1)
 	@echo "array $* passed"
 
-elab-array-%:
+elab-array-%: $(ARRAY_SIM_F) $(MODEL_LIB)
 	@mkdir -p $(ARRAY_BUILD)
 	@$(SIM_ELAB) -f $(ARRAY_FILES) --top $(ARRAY_BENCH) $(SIM_DEFINES) > $(ARRAY_BUILD)/elab.log 2>&1
