@@ -22,7 +22,14 @@ NOISE_DUMPS  := $(foreach level,$(NOISE_LEVELS),$(foreach seed,$(NOISE_SEEDS),$(
 
 .PHONY: noise-stats
 
-noise-stats: $(NOISE_DUMPS)
+NOISE_JOBS     ?= $(or $(JOBS),$(shell nproc))
+NOISE_MAKEFILE := $(firstword $(MAKEFILE_LIST))
+
+# The dumps are made side by side, on the slots of the calling make if there
+# is one
+noise-stats:
+	@$(MAKE) --no-print-directory -f $(NOISE_MAKEFILE) \
+	  $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(NOISE_JOBS)) $(NOISE_DUMPS)
 	python3 dv/accuracy/noise_stats.py \
 	  $(foreach level,$(NOISE_LEVELS),$(foreach seed,$(NOISE_SEEDS),--dump $(level)=$(call noise_dump,$(level),$(seed))))
 

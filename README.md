@@ -150,11 +150,16 @@ proved equal to its RTL by the equivalence checker.
 reference model's self-test, the unit tests, the Duplex and Array top-level
 tests, the accuracy, latency and noise measurements, line and branch
 coverage, the formal proofs of the sequencer and the mutants. It is the
-command that continuous integration runs. Single steps are `make lint`,
-`make elab`, `make unit`, `make test-top`, `make test-array`,
-`make accuracy`, `make latency`, `make noise-stats`, `make coverage`,
-`make formal` and `make mutants`, and a single top-level test is
-`make top-<name>` or `make array-<name>`. `make synth`, `make pnr` and
-`make gate-<test>` (after `make synth`) run outside CI, and tools/README.rst
-gives their settings. The tests need the simulator, Verilator, slang, Python 3 with
-NumPy and SciPy, and Yosys with SymbiYosys and eqy.
+command that continuous integration runs. The steps run side by side on
+`JOBS` job slots (the number of cores unless set), and each simulation,
+build or proof task waits for a slot of its own. Every step writes its log
+to `build/check`, which is printed when the step ends, and the closing line
+counts the steps that passed. The target fails if any step fails or cannot
+run. Single steps are `make lint`, `make elab`, `make unit`, `make test-top`,
+`make test-array`, `make accuracy`, `make latency`, `make noise-stats`,
+`make coverage`, `make formal` and `make mutants`, which also run on `JOBS`
+slots, and a single top-level test is `make top-<name>` or
+`make array-<name>`. `make synth`, `make pnr` and `make gate-<test>` (after
+`make synth`) run outside CI, and tools/README.rst gives their settings. The
+tests need the simulator, Verilator, slang, Python 3 with NumPy and SciPy,
+and Yosys with SymbiYosys and eqy.
