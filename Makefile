@@ -56,6 +56,8 @@ check:
 	  $(addprefix check-,$(filter $(CHECK_STEPS),$(CHECK_ORDER))); \
 	passed=0; failed=0; \
 	for step in $(CHECK_STEPS); do \
+	  set -- $$(cat $(CHECK_BUILD)/$$step.times 2> /dev/null) - -; \
+	  [ "$$1" = - ] || printf '%-16s started at %5d s, took %5d s\n' $$step $$(($$1 - start)) $$(($$2 - $$1)); \
 	  if [ "$$(cat $(CHECK_BUILD)/$$step.status 2> /dev/null)" = 0 ]; then \
 	    passed=$$((passed + 1)); \
 	  else \
@@ -79,11 +81,11 @@ check-%:
 	@start=$$(date +%s); \
 	$(or $(CHECK_RUN_$*),$(MAKE) --no-print-directory $*) > $(CHECK_BUILD)/$*.log 2>&1; \
 	echo $$? > $(CHECK_BUILD)/$*.status; \
-	echo $$(( $$(date +%s) - start )) > $(CHECK_BUILD)/$*.seconds
+	echo $$start $$(date +%s) > $(CHECK_BUILD)/$*.times
 	@echo "=== $*"
 	@cat $(CHECK_BUILD)/$*.log
-	@echo "=== $* $$(test "$$(cat $(CHECK_BUILD)/$*.status)" = 0 && echo passed || echo FAILED)," \
-	  "$$(cat $(CHECK_BUILD)/$*.seconds) s"
+	@set -- $$(cat $(CHECK_BUILD)/$*.times); \
+	echo "=== $* $$(test "$$(cat $(CHECK_BUILD)/$*.status)" = 0 && echo passed || echo FAILED), $$(($$2 - $$1)) s"
 
 test: model-selftest unit test-top
 
