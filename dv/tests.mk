@@ -40,7 +40,7 @@ top_command = $(SIM) -f $(TOP_SIM_F) $(call SIM_DPI_LIB,$(abspath $(MODEL_LIB)))
 
 # A run passes when its log holds its TEST PASSED line and the simulator
 # ended without an error, so a failed bound assertion also fails the run.
-test-top:
+test-top: $(TOP_SIM_F) $(MODEL_LIB)
 	@test -n "$(TOP_RUNS)" || (echo "no runs in $(TOP_CASES)"; exit 1)
 	@mkdir -p $(TOP_BUILD)
 	@rm -f $(TOP_BUILD)/*.log

@@ -44,7 +44,7 @@ array_command = $(call array_folder,$(1)) && (cd $(ARRAY_BUILD)/$(1) && $(SIM) -
 
 # A run passes on its TEST PASSED line with a clean simulator exit, so a
 # failed bound assertion fails it too
-test-array:
+test-array: $(ARRAY_SIM_F) $(MODEL_LIB)
 	@test -n "$(ARRAY_RUNS)" || (echo "no runs in $(ARRAY_CASES)"; exit 1)
 	@mkdir -p $(ARRAY_BUILD)
 	@rm -f $(ARRAY_BUILD)/*.log
