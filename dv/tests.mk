@@ -18,7 +18,7 @@ TOP_RUNS   := $(shell sed -e 's/\#.*//' -e 's/^[[:space:]]*//' -e 's/[[:space:]]
 
 # Runs of the longest tests start first, so that none is left alone at the end
 TOP_LONG   := noise_power host_stress noise_bits play_random
-TOP_ORDER   = $(filter $(addsuffix .%,$(TOP_LONG)),$(TOP_RUNS)) \
+TOP_ORDER   = $(foreach test,$(TOP_LONG),$(filter $(test).%,$(TOP_RUNS))) \
               $(filter-out $(addsuffix .%,$(TOP_LONG)),$(TOP_RUNS))
 
 # The runs load the reference model from its library, built once, rather

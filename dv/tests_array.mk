@@ -15,7 +15,7 @@ ARRAY_RUNS   := $(shell sed -e 's/\#.*//' -e 's/^[[:space:]]*//' -e 's/[[:space:
 
 # Runs of the longest tests start first, so that none is left alone at the end
 ARRAY_LONG   := noise_power noise_bits
-ARRAY_ORDER   = $(filter $(addsuffix .%,$(ARRAY_LONG)),$(ARRAY_RUNS)) \
+ARRAY_ORDER   = $(foreach test,$(ARRAY_LONG),$(filter $(test).%,$(ARRAY_RUNS))) \
                 $(filter-out $(addsuffix .%,$(ARRAY_LONG)),$(ARRAY_RUNS))
 
 # The runs load the reference model from its library, built once, rather
