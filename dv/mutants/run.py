@@ -168,11 +168,16 @@ def main():
     waivers = load_waivers()
     WORK.mkdir(parents=True, exist_ok=True)
 
-    results = {}
+    # Top-level tests take longest, so their rows start first, and the rows
+    # are still reported in table order
+    first = sorted(rows, key=lambda row: row["test"].startswith("unit-"))
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for ident, verdict, log in pool.map(run_one, rows):
-            results[ident] = verdict
-            print(f"{ident}  {verdict:9s} {log}")
+        found = {row["id"]: result for row, result in zip(first, pool.map(run_one, first))}
+    results = {}
+    for row in rows:
+        ident, verdict, log = found[row["id"]]
+        results[ident] = verdict
+        print(f"{ident}  {verdict:9s} {log}")
 
     killed = sum(1 for v in results.values() if v in ("killed", "equivalent"))
     waived = [i for i, v in results.items() if v == "survived" and i in waivers]
