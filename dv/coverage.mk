@@ -20,7 +20,8 @@ COV_PARALLEL   = $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(COV_JOBS))
 # Large model functions are split, because the C++ compiler takes minutes
 # over the few that hold most of the design and the split costs no speed.
 # The C++ build is a sub-make of ours rather than Verilator's own, so that it
-# shares the job slots of the calling make.
+# shares the job slots of the calling make, and its sources are joined into as
+# many files as Verilator's own build would make.
 COV_FLAGS     := --main --exe --timing --assert --coverage-line --coverage-user \
                  --timescale 1ps/1ps --output-split-cfuncs 1000 -DHCE_SIM \
                  dv/coverage/waivers.vlt
@@ -81,7 +82,8 @@ coverage:
 cov-build-top:
 	@mkdir -p $(COV_BUILD)/top $(COV_BUILD)/data
 	@{ grep -v '\.c[[:space:]]*$$' $(COV_TOP_FILES); echo $(COV_COVER); } > $(COV_BUILD)/top/files.f
-	@$(COV_VERILATOR) $(COV_FLAGS) --verilate-jobs $(COV_JOBS) --top-module tb_duplex \
+	@$(COV_VERILATOR) $(COV_FLAGS) --verilate-jobs $(COV_JOBS) --output-groups $(COV_JOBS) \
+	  --top-module tb_duplex \
 	  -f $(COV_BUILD)/top/files.f --Mdir $(COV_BUILD)/top/obj -o tb_duplex \
 	  -LDFLAGS "-L$(COV_MODEL_LIB) -Wl,-rpath,$(COV_MODEL_LIB) -lhce_model" \
 	  > $(COV_BUILD)/top/build.log 2>&1 || { tail -30 $(COV_BUILD)/top/build.log; exit 1; }
@@ -113,7 +115,7 @@ cov-build-unit-%:
 	    || exit 1; \
 	done
 	@grep -v '\.c[[:space:]]*$$' dv/unit/$*/files.f > $(COV_BUILD)/unit.$*/files.f
-	@$(COV_VERILATOR) $(COV_FLAGS) --verilate-jobs 2 --top-module tb_$* -f $(COV_BUILD)/unit.$*/files.f \
+	@$(COV_VERILATOR) $(COV_FLAGS) --verilate-jobs 2 --output-groups 2 --top-module tb_$* -f $(COV_BUILD)/unit.$*/files.f \
 	  $$(ls $(CURDIR)/$(COV_BUILD)/unit.$*/*.o 2> /dev/null) --Mdir $(COV_BUILD)/unit.$*/obj \
 	  -o tb_$* > $(COV_BUILD)/unit.$*/build.log 2>&1 \
 	  || { tail -30 $(COV_BUILD)/unit.$*/build.log; exit 1; }
