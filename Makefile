@@ -2,6 +2,9 @@
 # Makefile  Lint, tests, elaboration and flow targets
 # ============================================================================
 
+# The flow includes below hold rules, so the default goal is named here
+.DEFAULT_GOAL := all
+
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
