@@ -25,13 +25,15 @@ The data flow of one output is shown below.
                  \                  |               |
                   +------------ hce_tap_ctrl -------+
                                     ^
-   AXI4-Lite --> hce_regs <--> hce_seq (staging, pending, scenario RAM)
+   AXI4-Lite --> hce_host (hce_regs <--> hce_seq, scenario RAM)
 
 The units are listed in the following table.
 
 ===============  ===============================================================
 Unit             Contents
 ===============  ===============================================================
+hce_host         hce_regs and hce_seq with the host port between them, one
+                 instance in each top and the layout unit of both
 hce_regs         AXI4-Lite front end, register file, sample count, trigger
                  capture, sticky status, interrupt
 hce_seq          host port decision, staging and pending tap sets, commit

@@ -10,7 +10,7 @@ PNR_UNITS               := regs_seq tap_slice delay farrow_lane combiner noise
 # ----------------------------------------------------------------------------
 # Top module, reset input, macros and core utilization in percent
 # ----------------------------------------------------------------------------
-PNR_TOP_regs_seq        := hce_pnr_regs_seq
+PNR_TOP_regs_seq        := hce_host
 PNR_RESET_regs_seq      := rst_n
 PNR_MACROS_regs_seq     := fakeregfile_128x64
 PNR_UTIL_regs_seq       := 30

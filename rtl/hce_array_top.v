@@ -96,55 +96,29 @@ module hce_array_top (
   // ---------------------------------------------------------------------------
   // Registers and sequencer
   // ---------------------------------------------------------------------------
-  wire [HCE_COUNT_WIDTH-1:0] regs_count;
   wire [HCE_OUTPUTS*HCE_ATT_WIDTH-1:0] regs_att;
   wire [HCE_OUTPUTS-1:0] regs_format;
   wire [HCE_OUTPUTS*NOISE_LEVEL_WIDTH-1:0] regs_noise_level;
   wire [HCE_OUTPUTS-1:0] regs_noise_reseed;
   wire [HCE_OUTPUTS*SEED_WIDTH-1:0] regs_seed;
   wire [HCE_OUTPUTS-1:0] regs_sat_clear;
-  wire regs_trig;
-  wire [HCE_COUNT_WIDTH-1:0] regs_trig_time;
-
-  wire host_wr_valid;
-  wire [HCE_ADDR_WIDTH-1:0] host_wr_addr;
-  wire [HCE_DATA_WIDTH-1:0] host_wr_data;
-  wire host_rd_valid;
-  wire [HCE_ADDR_WIDTH-1:0] host_rd_addr;
-  wire [HCE_COUNT_WIDTH-1:0] host_count;
-  wire host_wr_err;
-  wire host_wr_late;
-  wire host_wr_busy;
-  wire host_wr_prog_err;
-  wire [1:0] host_wr_bank_free;
-  wire [HCE_DATA_WIDTH-1:0] host_rd_data;
-  wire host_rd_err;
-  wire host_ram_done;
-  wire [HCE_DATA_WIDTH-1:0] host_ram_data;
 
   wire [HCE_TAPS*HCE_TF_WIDTH-1:0] seq_pend_fields;
   wire [HCE_TAPS-1:0] seq_pend_mask;
   wire seq_pend_valid;
   wire seq_apply;
   wire [HCE_LANE_BITS-1:0] seq_apply_lane;
-  wire seq_ev_late;
-  wire seq_ev_prog_err;
-  wire seq_ev_underrun;
-  wire seq_ev_commit;
-  wire seq_ev_bank0_free;
-  wire seq_ev_bank1_free;
-  wire seq_ev_play_end;
 
   wire [HCE_TAPS-1:0] tc_clamp_ev;
   wire [HCE_OUTPUTS-1:0] comb_sat_ev;
   wire [HCE_OUTPUTS*HCE_SAT_COUNT_WIDTH-1:0] comb_sat_i;
   wire [HCE_OUTPUTS*HCE_SAT_COUNT_WIDTH-1:0] comb_sat_q;
 
-  hce_regs #(
+  hce_host #(
       .BUILD       (HCE_BUILD_ARRAY),
       .SEED_RESET_0(HCE_NOISE_SEED_RESET_0),
       .SEED_RESET_1(HCE_NOISE_SEED_RESET_1)
-  ) u_regs (
+  ) u_host (
       .clk              (clk),
       .rst_n            (rst_sync_n),
       .s_axi_awaddr     (s_axi_awaddr),
@@ -168,7 +142,6 @@ module hce_array_top (
       .s_axi_rready     (s_axi_rready),
       .trigger          (trigger),
       .irq              (irq),
-      .regs_count       (regs_count),
       .regs_att         (regs_att),
       .regs_format      (regs_format),
       .regs_noise_level (regs_noise_level),
@@ -179,65 +152,11 @@ module hce_array_top (
       .comb_sat_ev      (comb_sat_ev),
       .comb_sat_i       (comb_sat_i),
       .comb_sat_q       (comb_sat_q),
-      .seq_ev_late      (seq_ev_late),
-      .seq_ev_prog_err  (seq_ev_prog_err),
-      .seq_ev_underrun  (seq_ev_underrun),
-      .seq_ev_commit    (seq_ev_commit),
-      .seq_ev_bank0_free(seq_ev_bank0_free),
-      .seq_ev_bank1_free(seq_ev_bank1_free),
-      .seq_ev_play_end  (seq_ev_play_end),
-      .host_wr_valid    (host_wr_valid),
-      .host_wr_addr     (host_wr_addr),
-      .host_wr_data     (host_wr_data),
-      .host_rd_valid    (host_rd_valid),
-      .host_rd_addr     (host_rd_addr),
-      .host_count       (host_count),
-      .host_wr_err      (host_wr_err),
-      .host_wr_late     (host_wr_late),
-      .host_wr_busy     (host_wr_busy),
-      .host_wr_prog_err (host_wr_prog_err),
-      .host_wr_bank_free(host_wr_bank_free),
-      .host_rd_data     (host_rd_data),
-      .host_rd_err      (host_rd_err),
-      .host_ram_done    (host_ram_done),
-      .host_ram_data    (host_ram_data),
-      .regs_trig        (regs_trig),
-      .regs_trig_time   (regs_trig_time)
-  );
-
-  hce_seq u_seq (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .regs_count       (regs_count),
-      .host_wr_valid    (host_wr_valid),
-      .host_wr_addr     (host_wr_addr),
-      .host_wr_data     (host_wr_data),
-      .host_rd_valid    (host_rd_valid),
-      .host_rd_addr     (host_rd_addr),
-      .host_count       (host_count),
-      .host_wr_err      (host_wr_err),
-      .host_wr_late     (host_wr_late),
-      .host_wr_busy     (host_wr_busy),
-      .host_wr_prog_err (host_wr_prog_err),
-      .host_wr_bank_free(host_wr_bank_free),
-      .host_rd_data     (host_rd_data),
-      .host_rd_err      (host_rd_err),
-      .host_ram_done    (host_ram_done),
-      .host_ram_data    (host_ram_data),
-      .regs_trig        (regs_trig),
-      .regs_trig_time   (regs_trig_time),
       .seq_pend_fields  (seq_pend_fields),
       .seq_pend_mask    (seq_pend_mask),
       .seq_pend_valid   (seq_pend_valid),
       .seq_apply        (seq_apply),
-      .seq_apply_lane   (seq_apply_lane),
-      .seq_ev_late      (seq_ev_late),
-      .seq_ev_prog_err  (seq_ev_prog_err),
-      .seq_ev_underrun  (seq_ev_underrun),
-      .seq_ev_commit    (seq_ev_commit),
-      .seq_ev_bank0_free(seq_ev_bank0_free),
-      .seq_ev_bank1_free(seq_ev_bank1_free),
-      .seq_ev_play_end  (seq_ev_play_end)
+      .seq_apply_lane   (seq_apply_lane)
   );
 
   // ---------------------------------------------------------------------------

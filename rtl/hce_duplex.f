@@ -11,6 +11,7 @@ rtl/hce_seq_fetch.v
 rtl/hce_seq_play.v
 rtl/hce_seq_host.v
 rtl/hce_seq.v
+rtl/hce_host.v
 rtl/hce_tap_pipe.v
 rtl/hce_tap_dsum.v
 rtl/hce_tap_split_add.v

@@ -1,8 +1,8 @@
 // ============================================================================
-// hce_pnr_regs_seq.v  Registers and sequencer with scenario RAM, for layout
+// hce_host.v  Host side: register unit and sequencer
 // ============================================================================
 
-module hce_pnr_regs_seq (
+module hce_host (
     clk,
     rst_n,
     s_axi_awaddr,
@@ -26,7 +26,6 @@ module hce_pnr_regs_seq (
     s_axi_rready,
     trigger,
     irq,
-    regs_count,
     regs_att,
     regs_format,
     regs_noise_level,
@@ -50,6 +49,10 @@ module hce_pnr_regs_seq (
   `include "hce_record.vh"
   `include "hce_noise_table.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  parameter [3:0] BUILD = HCE_BUILD_DUPLEX;
+  parameter [127:0] SEED_RESET_0 = HCE_NOISE_SEED_RESET_0;
+  parameter [127:0] SEED_RESET_1 = HCE_NOISE_SEED_RESET_1;
 
   localparam NOISE_LEVEL_WIDTH = 20;
   localparam SEED_WIDTH = 128;
@@ -77,7 +80,6 @@ module hce_pnr_regs_seq (
   input wire s_axi_rready;
   input wire trigger;
   output wire irq;
-  output wire [HCE_COUNT_WIDTH-1:0] regs_count;
   output wire [HCE_OUTPUTS*HCE_ATT_WIDTH-1:0] regs_att;
   output wire [HCE_OUTPUTS-1:0] regs_format;
   output wire [HCE_OUTPUTS*NOISE_LEVEL_WIDTH-1:0] regs_noise_level;
@@ -94,7 +96,10 @@ module hce_pnr_regs_seq (
   output wire seq_apply;
   output wire [HCE_LANE_BITS-1:0] seq_apply_lane;
 
-  // Sequencer host port and events
+  // ---------------------------------------------------------------------------
+  // Host port and events between the units
+  // ---------------------------------------------------------------------------
+  wire [HCE_COUNT_WIDTH-1:0] regs_count;
   wire regs_trig;
   wire [HCE_COUNT_WIDTH-1:0] regs_trig_time;
   wire host_wr_valid;
@@ -121,9 +126,9 @@ module hce_pnr_regs_seq (
   wire seq_ev_play_end;
 
   hce_regs #(
-      .BUILD       (HCE_BUILD_DUPLEX),
-      .SEED_RESET_0(HCE_NOISE_SEED_RESET_0),
-      .SEED_RESET_1(HCE_NOISE_SEED_RESET_1)
+      .BUILD       (BUILD),
+      .SEED_RESET_0(SEED_RESET_0),
+      .SEED_RESET_1(SEED_RESET_1)
   ) u_regs (
       .clk              (clk),
       .rst_n            (rst_n),

@@ -112,7 +112,7 @@ proved equal to its RTL by the equivalence checker.
 
 | Unit laid out | Cells | Macros | WC setup / hold ps | BC setup / hold ps | Reset recovery / removal ps (WC; BC) | Router DRC | Nets routed | Equivalent |
 |---|---|---|---|---|---|---|---|---|
-| Register unit and sequencer, whole | 72,861 | 16 | 159 / 40 | 943 / 5 | 424 / 294; 1,190 / 130 | 0 | 74,462 of 74,462 | yes |
+| Register unit and sequencer (hce_host), whole | 72,861 | 16 | 159 / 40 | 943 / 5 | 424 / 294; 1,190 / 130 | 0 | 74,462 of 74,462 | yes |
 | Tap controller, one tap | 45,025 | 0 | 285 / 44 | 1,238 / 4 | 1,519 / 106; 1,723 / 38 | 0 | 49,652 of 49,652 | yes |
 | Delay memory, head and one of 12 replicas | 31,945 | 24 | 992 / 46 | 1,424 / 5 | 1,424 / 173; 1,673 / 70 | 0 | 33,623 of 33,623 | yes |
 | Farrow bank, one two-input lane of 48 | 43,352 | 0 | 148 / 40 | 1,160 / 2 | no reset | 0 | 56,085 of 56,085 | yes |
