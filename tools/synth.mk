@@ -18,7 +18,7 @@ SYNTH_FAMILIES ?= 200
 SYNTH_EFFORT   ?= high
 
 # Top-level units, each kept whole for per-unit counts and slack
-SYNTH_UNITS    ?= hce_reset_sync hce_regs hce_seq hce_tap_ctrl hce_delay_mem hce_noise \
+SYNTH_UNITS    ?= hce_reset_sync hce_host hce_tap_ctrl hce_delay_mem hce_noise \
                   hce_farrow_bank hce_combiner
 
 # ----------------------------------------------------------------------------
