@@ -117,9 +117,9 @@ as listed in the following table.
 Clock    Step
 =======  ==================================================================
 k        Decode. Settings, IRQ_EN, COMMIT_LO and COMMIT_HI are written at
-         E(k + 1), and the low halves of the time compares are formed.
-k + 1    High halves of the time compares. Settings and timebase reads are
-         taken.
+         E(k + 1), and the time differences are formed in 16-bit chunks.
+k + 1    The chunks are joined into the time compares. Settings and
+         timebase reads are taken.
 k + 2    Sequencer decision against its state as of E(k + 2). SEQ_STATE
          and START reads are taken with the decision of the same slot.
 k + 3    Sequencer state, pending set and LAST_GROUP flags changed at

@@ -73,10 +73,14 @@ module hce_seq_host #(
   localparam COUNT_BITS = 8;
   localparam HOLD_BITS = 5;
 
-  localparam [HW-1:0] LEAD = HCE_COMMIT_LEAD;
-  localparam [HW-1:0] LANES = HCE_LANES;
-  localparam [HW-1:0] LEAD_NEXT = HCE_COMMIT_LEAD + HCE_LANES;
-  localparam [HW-1:0] LEAD_AFTER = HCE_COMMIT_LEAD + 2 * HCE_LANES;
+  localparam CHUNK = 16;
+  localparam CHUNKS = TIME_WIDTH / CHUNK;
+  localparam DIFF_WIDTH = CHUNKS * (CHUNK + 1);
+
+  localparam [CHUNK-1:0] LEAD = HCE_COMMIT_LEAD;
+  localparam [CHUNK-1:0] LANES = HCE_LANES;
+  localparam [CHUNK-1:0] LEAD_NEXT = HCE_COMMIT_LEAD + HCE_LANES;
+  localparam [CHUNK-1:0] LEAD_AFTER = HCE_COMMIT_LEAD + 2 * HCE_LANES;
   localparam [COUNT_BITS:0] COUNT_MAX = BANK_RECORDS;
   localparam [HOLD_BITS-1:0] STOP_HOLD = HCE_STOP_HOLD[HOLD_BITS-1:0];
 
@@ -181,15 +185,50 @@ module hce_seq_host #(
     end
   endfunction
 
-  // X - 4k is at least the constant, from the halves of the difference
-  function at_least;
-    input [HW:0] diff_hi;
-    input [HW-1:0] diff_lo;
-    input [HW-1:0] bound;
+  // Chunk differences of X - Y, each CHUNK bits with its own borrow on top
+  function [DIFF_WIDTH-1:0] chunk_diff;
+    input [TW-1:0] x;
+    input [TW-1:0] y;
+    integer chunk;
     begin
-      at_least = ~diff_hi[HW] & ~((diff_hi == {(HW + 1) {1'b0}}) & (diff_lo < bound));
+      chunk_diff = {DIFF_WIDTH{1'b0}};
+      for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
+        chunk_diff[chunk*(CHUNK+1)+:CHUNK+1] =
+            {1'b0, x[chunk*CHUNK+:CHUNK]} - {1'b0, y[chunk*CHUNK+:CHUNK]};
+      end
     end
   endfunction
+
+  // X - Y is at least the bound, below 2^CHUNK. The borrows are carried
+  // across the chunks by zero and one detects instead of a carry chain.
+  function at_least;
+    input [DIFF_WIDTH-1:0] diff;
+    input [CHUNK-1:0] bound;
+    reg borrow;
+    reg upper_zero;
+    reg chunk_zero;
+    reg chunk_one;
+    integer chunk;
+    begin
+      borrow     = diff[CHUNK];
+      upper_zero = 1'b1;
+      for (chunk = 1; chunk < CHUNKS; chunk = chunk + 1) begin
+        chunk_zero = (diff[chunk*(CHUNK+1)+:CHUNK] == {CHUNK{1'b0}});
+        chunk_one  = (diff[chunk*(CHUNK+1)+:CHUNK] == {{(CHUNK - 1) {1'b0}}, 1'b1});
+        upper_zero = upper_zero & (borrow ? chunk_one : chunk_zero);
+        borrow     = diff[chunk*(CHUNK+1)+CHUNK] | (chunk_zero & borrow);
+      end
+      at_least = ~borrow & (~upper_zero | (diff[CHUNK-1:0] >= bound));
+    end
+  endfunction
+
+  // Elaboration fails when the time does not split into whole chunks or a
+  // bound does not fit in one
+  generate
+    if (TIME_WIDTH % CHUNK != 0 || HCE_COMMIT_LEAD + 2 * HCE_LANES >= (1 << CHUNK)) begin : gen_chunk_mismatch
+      hce_seq_time_chunk_mismatch u_chunk_mismatch ();
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Decode and commit time registers, clock k
@@ -247,33 +286,18 @@ module hce_seq_host #(
   // ---------------------------------------------------------------------------
   // Time compares against the slot count 4k, clocks k and k + 1
   // ---------------------------------------------------------------------------
-  // Each difference is formed low half first and high half with the borrow
-  // in the next clock. They run for every clock, so a read of clock k uses
-  // them as a write of clock k would.
-  reg [  HW:0] commit_lo_s1;
-  reg [HW-1:0] commit_hi_s1;
-  reg [  HW:0] pend_lo_s1;
-  reg [HW-1:0] pend_hi_s1;
-  reg [  HW:0] floor_lo_s1;
-  reg [HW-1:0] floor_hi_s1;
-  reg [HW-1:0] count_hi_s1;
+  // Each difference is formed in chunks in clock k and the chunks are joined
+  // in clock k + 1. They run for every clock, so a read of clock k uses them
+  // as a write of clock k would.
+  reg [DIFF_WIDTH-1:0] commit_diff_s1;
+  reg [DIFF_WIDTH-1:0] pend_diff_s1;
+  reg [DIFF_WIDTH-1:0] floor_diff_s1;
 
   always @(posedge clk) begin
-    commit_lo_s1 <= {1'b0, commit_now[HW-1:0]} - {1'b0, host_count[HW-1:0]};
-    commit_hi_s1 <= commit_now[TW-1:HW];
-    pend_lo_s1   <= {1'b0, pend_time[HW-1:0]} - {1'b0, host_count[HW-1:0]};
-    pend_hi_s1   <= pend_time[TW-1:HW];
-    floor_lo_s1  <= {1'b0, floor_time[HW-1:0]} - {1'b0, host_count[HW-1:0]};
-    floor_hi_s1  <= floor_time[TW-1:HW];
-    count_hi_s1  <= host_count[TW-1:HW];
+    commit_diff_s1 <= chunk_diff(commit_now, host_count);
+    pend_diff_s1   <= chunk_diff(pend_time, host_count);
+    floor_diff_s1  <= chunk_diff(floor_time, host_count);
   end
-
-  wire [HW:0] commit_hi_diff = {1'b0, commit_hi_s1} - {1'b0, count_hi_s1} -
-      {{HW{1'b0}}, commit_lo_s1[HW]};
-  wire [HW:0] pend_hi_diff = {1'b0, pend_hi_s1} - {1'b0, count_hi_s1} -
-      {{HW{1'b0}}, pend_lo_s1[HW]};
-  wire [HW:0] floor_hi_diff = {1'b0, floor_hi_s1} - {1'b0, count_hi_s1} -
-      {{HW{1'b0}}, floor_lo_s1[HW]};
 
   reg commit_late_s2;
   reg commit_margin_next_s2;
@@ -283,12 +307,12 @@ module hce_seq_host #(
   reg floor_outside_s2;
 
   always @(posedge clk) begin
-    commit_late_s2 <= ~at_least(commit_hi_diff, commit_lo_s1[HW-1:0], LEAD);
-    commit_margin_next_s2 <= at_least(commit_hi_diff, commit_lo_s1[HW-1:0], LEAD_NEXT);
-    commit_margin_after_s2 <= at_least(commit_hi_diff, commit_lo_s1[HW-1:0], LEAD_AFTER);
-    pend_ahead_s2 <= at_least(pend_hi_diff, pend_lo_s1[HW-1:0], LANES);
-    pend_outside_s2 <= at_least(pend_hi_diff, pend_lo_s1[HW-1:0], LEAD);
-    floor_outside_s2 <= at_least(floor_hi_diff, floor_lo_s1[HW-1:0], LEAD);
+    commit_late_s2         <= ~at_least(commit_diff_s1, LEAD);
+    commit_margin_next_s2  <= at_least(commit_diff_s1, LEAD_NEXT);
+    commit_margin_after_s2 <= at_least(commit_diff_s1, LEAD_AFTER);
+    pend_ahead_s2          <= at_least(pend_diff_s1, LANES);
+    pend_outside_s2        <= at_least(pend_diff_s1, LEAD);
+    floor_outside_s2       <= at_least(floor_diff_s1, LEAD);
   end
 
   // ---------------------------------------------------------------------------

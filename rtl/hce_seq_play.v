@@ -54,9 +54,11 @@ module hce_seq_play #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam TW = TIME_WIDTH;
-  localparam HW = TIME_WIDTH / 2;
   localparam COUNT_BITS = 8;
-  localparam [HW-1:0] LEAD = HCE_COMMIT_LEAD;
+  localparam CHUNK = 16;
+  localparam CHUNKS = TIME_WIDTH / CHUNK;
+  localparam DIFF_WIDTH = CHUNKS * (CHUNK + 1);
+  localparam [CHUNK-1:0] LEAD = HCE_COMMIT_LEAD;
   localparam FIRST_BITS = 4;
   localparam FIRST_CLOCKS = HCE_COMMIT_LEAD / 4 - 2;
   localparam [FIRST_BITS-1:0] FIRST_DUE = FIRST_CLOCKS[FIRST_BITS-1:0];
@@ -68,6 +70,51 @@ module hce_seq_play #(
   localparam [1:0] PLAY_ARMED = 2'd1;
   localparam [1:0] PLAY_RUNNING = 2'd2;
   localparam [1:0] PLAY_STOPPING = 2'd3;
+
+  // Chunk differences of X - Y, each CHUNK bits with its own borrow on top
+  function [DIFF_WIDTH-1:0] chunk_diff;
+    input [TW-1:0] x;
+    input [TW-1:0] y;
+    integer chunk;
+    begin
+      chunk_diff = {DIFF_WIDTH{1'b0}};
+      for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
+        chunk_diff[chunk*(CHUNK+1)+:CHUNK+1] =
+            {1'b0, x[chunk*CHUNK+:CHUNK]} - {1'b0, y[chunk*CHUNK+:CHUNK]};
+      end
+    end
+  endfunction
+
+  // X - Y is at least the bound, below 2^CHUNK. The borrows are carried
+  // across the chunks by zero and one detects instead of a carry chain.
+  function at_least;
+    input [DIFF_WIDTH-1:0] diff;
+    input [CHUNK-1:0] bound;
+    reg borrow;
+    reg upper_zero;
+    reg chunk_zero;
+    reg chunk_one;
+    integer chunk;
+    begin
+      borrow     = diff[CHUNK];
+      upper_zero = 1'b1;
+      for (chunk = 1; chunk < CHUNKS; chunk = chunk + 1) begin
+        chunk_zero = (diff[chunk*(CHUNK+1)+:CHUNK] == {CHUNK{1'b0}});
+        chunk_one  = (diff[chunk*(CHUNK+1)+:CHUNK] == {{(CHUNK - 1) {1'b0}}, 1'b1});
+        upper_zero = upper_zero & (borrow ? chunk_one : chunk_zero);
+        borrow     = diff[chunk*(CHUNK+1)+CHUNK] | (chunk_zero & borrow);
+      end
+      at_least = ~borrow & (~upper_zero | (diff[CHUNK-1:0] >= bound));
+    end
+  endfunction
+
+  // Elaboration fails when the time does not split into whole chunks or a
+  // bound does not fit in one
+  generate
+    if (TIME_WIDTH % CHUNK != 0 || HCE_COMMIT_LEAD >= (1 << CHUNK)) begin : gen_chunk_mismatch
+      hce_seq_time_chunk_mismatch u_chunk_mismatch ();
+    end
+  endgenerate
 
   input wire clk;
   input wire rst_n;
@@ -133,21 +180,13 @@ module hce_seq_play #(
   wire other_bank = ~slot_bank;
   wire [TW-1:0] other_arm_time = arm_time_q[other_bank];
 
-  reg [HW:0] arm_diff_lo_s1;
-  reg [HW-1:0] arm_time_hi_s1;
-  reg [HW-1:0] slot_time_hi_s1;
+  reg [DIFF_WIDTH-1:0] arm_diff_s1;
   reg arm_in_time_s2;
   reg [1:0] arm_age_q;
 
-  wire [HW:0] arm_diff_hi = {1'b0, slot_time_hi_s1} - {1'b0, arm_time_hi_s1} -
-      {{HW{1'b0}}, arm_diff_lo_s1[HW]};
-
   always @(posedge clk) begin
-    arm_diff_lo_s1 <= {1'b0, slot_time[HW-1:0]} - {1'b0, other_arm_time[HW-1:0]};
-    arm_time_hi_s1 <= other_arm_time[TW-1:HW];
-    slot_time_hi_s1 <= slot_time[TW-1:HW];
-    arm_in_time_s2  <= ~arm_diff_hi[HW] &
-        ~((arm_diff_hi == {(HW + 1) {1'b0}}) & (arm_diff_lo_s1[HW-1:0] < LEAD));
+    arm_diff_s1    <= chunk_diff(slot_time, other_arm_time);
+    arm_in_time_s2 <= at_least(arm_diff_s1, LEAD);
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -212,21 +251,13 @@ module hce_seq_play #(
   assign play_start = start_cmd | trigger_start;
   assign slot_mark_drain = stop_cmd & running & slot_armed & slot_group;
 
-  reg [HW:0] judge_lo_s1;
-  reg [HW-1:0] judge_slot_hi_s1;
-  reg [HW-1:0] judge_stop_hi_s1;
+  reg [DIFF_WIDTH-1:0] judge_diff_s1;
   reg judge_outside_s2;
   reg [1:0] judge_age_q;
 
-  wire [HW:0] judge_hi = {1'b0, judge_slot_hi_s1} - {1'b0, judge_stop_hi_s1} -
-      {{HW{1'b0}}, judge_lo_s1[HW]};
-
   always @(posedge clk) begin
-    judge_lo_s1 <= {1'b0, slot_time[HW-1:0]} - {1'b0, stop_count_q[HW-1:0]};
-    judge_slot_hi_s1 <= slot_time[TW-1:HW];
-    judge_stop_hi_s1 <= stop_count_q[TW-1:HW];
-    judge_outside_s2 <= ~judge_hi[HW] &
-        ~((judge_hi == {(HW + 1) {1'b0}}) & (judge_lo_s1[HW-1:0] < LEAD));
+    judge_diff_s1    <= chunk_diff(slot_time, stop_count_q);
+    judge_outside_s2 <= at_least(judge_diff_s1, LEAD);
   end
 
   always @(posedge clk or negedge rst_n) begin
