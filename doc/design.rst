@@ -25,13 +25,15 @@ The data flow of one output is shown below.
                  \                  |               |
                   +------------ hce_tap_ctrl -------+
                                     ^
-   AXI4-Lite --> hce_regs <--> hce_seq (staging, pending, scenario RAM)
+   AXI4-Lite --> hce_host (hce_regs <--> hce_seq, scenario RAM)
 
 The units are listed in the following table.
 
 ===============  ===============================================================
 Unit             Contents
 ===============  ===============================================================
+hce_host         hce_regs and hce_seq with the host port between them, one
+                 instance in each top and the layout unit of both
 hce_regs         AXI4-Lite front end, register file, sample count, trigger
                  capture, sticky status, interrupt
 hce_seq          host port decision, staging and pending tap sets, commit
@@ -115,9 +117,9 @@ as listed in the following table.
 Clock    Step
 =======  ==================================================================
 k        Decode. Settings, IRQ_EN, COMMIT_LO and COMMIT_HI are written at
-         E(k + 1), and the low halves of the time compares are formed.
-k + 1    High halves of the time compares. Settings and timebase reads are
-         taken.
+         E(k + 1), and the time differences are formed in 16-bit chunks.
+k + 1    The chunks are joined into the time compares. Settings and
+         timebase reads are taken.
 k + 2    Sequencer decision against its state as of E(k + 2). SEQ_STATE
          and START reads are taken with the decision of the same slot.
 k + 3    Sequencer state, pending set and LAST_GROUP flags changed at
