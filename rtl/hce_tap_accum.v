@@ -364,9 +364,28 @@ module hce_tap_accum #(
     restart_out_q[0]     <= 1'b0;
   end
 
+  // High part of each base, with its carried values, shared by every d
+  reg [2*HW-1:0] alt_high_q;
+  reg [2*HW-1:0] alt_high_inc_q;
+  reg [2*HW-1:0] alt_high_dec_q;
+  reg [1:0] alt_high_ones_q;
+  reg [1:0] alt_high_zero_q;
+
   genvar d;
   genvar w;
   generate
+    for (w = 0; w < 2; w = w + 1) begin : g_alt_high
+      wire [HW-1:0] high = (w == 1) ? restart_base[DW-1:SW] : load_value_q[DW-1:SW];
+
+      always @(posedge clk) begin
+        alt_high_q[w*HW+:HW]     <= high;
+        alt_high_inc_q[w*HW+:HW] <= high + 1'b1;
+        alt_high_dec_q[w*HW+:HW] <= high - 1'b1;
+        alt_high_ones_q[w]       <= &high;
+        alt_high_zero_q[w]       <= ~(|high);
+      end
+    end
+
     for (d = 1; d < ALT_COUNT; d = d + 1) begin : g_alt_sum
       wire [SW-1:0] step = alt_steps[(d-1)*SW+:SW];
       wire negative = step[SW-1];
@@ -374,7 +393,7 @@ module hce_tap_accum #(
       // w = 0 sums from the loaded delay, w = 1 from the restart bound
       for (w = 0; w < 2; w = w + 1) begin : g_base
         wire [DW-1:0] base = (w == 1) ? restart_base : load_value_q;
-        wire [HW-1:0] high = base[DW-1:SW];
+        wire unused_base_high = &{1'b0, base[DW-1:SW]};
         reg [SPLIT:0] low_q;
         reg [SPLIT-1:0] low_s2_q;
         reg [MID:0] mid_q;
@@ -388,9 +407,10 @@ module hce_tap_accum #(
 
         wire up = mid_q[MID] & ~negative;
         wire down = ~mid_q[MID] & negative;
-        wire over = up & (&high);
-        wire under = down & ~(|high);
-        wire [HW-1:0] high_sum = up ? high + 1'b1 : (down ? high - 1'b1 : high);
+        wire over = up & alt_high_ones_q[w];
+        wire under = down & alt_high_zero_q[w];
+        wire [HW-1:0] high_sum = up ? alt_high_inc_q[w*HW+:HW] :
+            (down ? alt_high_dec_q[w*HW+:HW] : alt_high_q[w*HW+:HW]);
         wire [DW-1:0] sum = over ? DELAY_MAX :
             (under ? {DW{1'b0}} : {high_sum, mid_q[MID-1:0], low_s2_q});
 
