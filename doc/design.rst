@@ -246,28 +246,41 @@ Commit handling
 ~~~~~~~~~~~~~~~
 
 The commit pulse and lane reach every tap through a wide fan-out, so they only
-select among finished sums. In the clock of a loop, every value that the
-commit can need is summed from the loop state in parallel. For the delay
-accumulator with state A (lane 0 of clock m), old rate R and new rate R', lane
-k under commit lane j is A + k R for k < j and A + j R + (k - j) R' from j
-onwards. The ten pairs j <= k of these sums, each a 53-bit sum saturated like
-the loop, are registered at E(m + 3), and the next clock only selects among
-them. A commit that loads a delay D gives D + d R' instead, and one whose
-A + j R clamps restarts from the bound that was hit, which gives the bound
-plus d R'. Both are precomputed for d = 0 to 4, each sum over three clocks.
-The loop itself selects among A + 4 R, A + j R + (4 - j) R' for the four
-commit lanes, and the precomputed value for d = 4 - j.
+select among finished sums. For the delay accumulator with state A (lane 0 of
+clock m), old rate R and new rate R', lane k under commit lane j is A + k R
+for k < j and A + j R + (k - j) R' from j onwards. No delay sum is formed in
+one clock. Each is summed from A(m - 1) over two clocks, the low 24 bits and
+their carry in clock m - 1 and the rest with the clamp in clock m, with the
+upper bits of A(m - 1) stepped by one either way in advance. Between commits
+A(m) = A(m - 1) + 4 R, and a sum that clamps after two steps in one
+direction clamps exactly where their total does.
 
-Whether A + j R clamps is predicted a clock ahead from the sum of the
-previous A and (4 + j) R, which needs the clock before a commit to run on the
-same rate. This holds because commits are at least COMMIT_LEAD / 4 = 16
-clocks apart.
+The loop itself forms A(m + 1) from A(m - 1): A(m - 1) + 8 R without a
+commit, A(m - 1) + V(j) with V(j) = (4 + j) R + (4 - j) R' at a commit, and
+A(m - 1) + P(j) with P(j) = j R + (8 - j) R' in the clock after a commit,
+whose sum starts from A(m) in the commit clock. The ten lane sums of clock m
+are registered at E(m + 3) as A(m - 1) + 4 R plus their step, and the next
+clock only selects among them. The old lanes of the clock after a commit are
+summed from A(m - 2) with the sixteen steps V(j) + k R', and the commit lane
+only chooses among their registered low parts, so that it selects no step
+before an adder.
+
+A commit that loads a delay D gives D + d R' instead, and one whose A + j R
+clamps restarts from the bound that was hit, which gives the bound plus d R'.
+Both are precomputed for d = 0 to 8, each sum over three clocks. A commit at
+lane 0 also restarts when A(m) was itself clamped, because V(0) assumes that
+A(m) = A(m - 1) + 4 R. Whether A(m) and A(m) + j R clamp is predicted from
+A(m - 2) + (8 + j) R, summed like the loop, which needs the two clocks before
+a commit to run on the same rate. This holds because commits are at least
+COMMIT_LEAD / 4 = 16 clocks apart. Lane 0 of an old set never sets its clamp
+flag, and where A(m) was clamped the flag of every other old lane is set, as
+the interface specification requires.
 
 The record fields that these sums use are captured while ``seq_pend_valid``
 is high, and all values derived from them settle in seven clocks, within the
 eight clocks for which the sequencer holds the record stable. Every sum of
-steps takes two clocks, the low half and its carry first. HCE_LAT_APPLY
-therefore stays at 2.
+steps takes two clocks, the low half and its carry first, and none is more
+than two sums deep. HCE_LAT_APPLY therefore stays at 2.
 
 The NCO and the two gain ramps use the same scheme for their lanes, on their
 delayed copy of the record. Lane k of the NCO is P + j F + (k - j) F', or
@@ -286,13 +299,17 @@ The delay path is registered as listed in the following table.
 ==========  ====================================================================
 Edge        Registered
 ==========  ====================================================================
-E(m + 2)    ``seq_apply`` and ``seq_apply_lane``, in hce_seq
+E(m + 1)    low parts of the old lanes after a commit, from A(m - 1)
+E(m + 2)    ``seq_apply`` and ``seq_apply_lane``, in hce_seq, low parts of the
+            loop and lane sums from A(m - 1), the old lane low parts chosen
+            by the previous commit lane
 E(m + 3)    accumulator, predicted clamp flags, the ten lane sums, commit lane
             and load selects, Array offsets of each lane
 E(m + 4)    lane delays and lane clamp flags
-E(m + 5)    integer delay and fraction of each output, with the Array offset
+E(m + 5)    integer delay and fraction of each output, with the Array offset,
+            the integer part summed for both carries of the fraction
 E(m + 6)    ``tc_row`` from the first lane of the new set, in the output with
-            the larger delay
+            the larger delay, both starts formed beside the compare
 E(m + 7)    window offsets, modulo 64
 E(m + 11)   ``tc_sel``, ``tc_offset`` and ``tc_mu``, through delay lines
 ==========  ====================================================================
