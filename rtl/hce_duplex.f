@@ -13,7 +13,6 @@ rtl/hce_seq_host.v
 rtl/hce_seq.v
 rtl/hce_host.v
 rtl/hce_tap_pipe.v
-rtl/hce_tap_dsum.v
 rtl/hce_tap_split_add.v
 rtl/hce_tap_accum.v
 rtl/hce_tap_nco.v

@@ -6,12 +6,12 @@
 # build has the clamp, so both sides are elaborated with two outputs.
 
 [gold]
-read_verilog -sv -I ../../rtl/include ../../rtl/hce_tap_dsum.v ../../rtl/hce_tap_accum.v
+read_verilog -sv -I ../../rtl/include ../../rtl/hce_tap_split_add.v ../../rtl/hce_tap_accum.v
 chparam -set OUTPUTS 2 hce_tap_accum
 prep -top hce_tap_accum
 
 [gate]
-read_verilog -sv -I ../../rtl/include ../../rtl/hce_tap_dsum.v ../../build/mutants/M40/rtl/hce_tap_accum.v
+read_verilog -sv -I ../../rtl/include ../../rtl/hce_tap_split_add.v ../../build/mutants/M40/rtl/hce_tap_accum.v
 chparam -set OUTPUTS 2 hce_tap_accum
 prep -top hce_tap_accum
 

@@ -4,7 +4,6 @@
 +incdir+rtl/include
 rtl/hce_csa.v
 rtl/hce_tap_pipe.v
-rtl/hce_tap_dsum.v
 rtl/hce_tap_split_add.v
 rtl/hce_tap_trig.v
 rtl/hce_tap_rotate.v
