@@ -108,15 +108,18 @@ laid out alone under `syn/hce_unit.sdc` at 450 MHz, with separate minimum and
 maximum delays on every port, and timed at the slow (WC) and fast (BC)
 corners after routing. The results, from `make pnr-<unit>` and
 `pnr/report.py`, are listed in the following table. Every routed netlist was
-proved equal to its RTL by the equivalence checker.
+proved equal to its RTL by the equivalence checker. The Farrow lane and the
+combiner were laid out on the present RTL. The other rows come from the RTL
+before the timing rework of the tap controller, the noise source and the
+sequencer, and were not run again (known issues).
 
 | Unit laid out | Cells | Macros | WC setup / hold ps | BC setup / hold ps | Reset recovery / removal ps (WC; BC) | Router DRC | Nets routed | Equivalent |
 |---|---|---|---|---|---|---|---|---|
 | Register unit and sequencer (hce_host), whole | 72,861 | 16 | 159 / 40 | 943 / 5 | 424 / 294; 1,190 / 130 | 0 | 74,462 of 74,462 | yes |
 | Tap controller, one tap | 45,025 | 0 | 285 / 44 | 1,238 / 4 | 1,519 / 106; 1,723 / 38 | 0 | 49,652 of 49,652 | yes |
 | Delay memory, head and one of 12 replicas | 31,945 | 24 | 992 / 46 | 1,424 / 5 | 1,424 / 173; 1,673 / 70 | 0 | 33,623 of 33,623 | yes |
-| Farrow bank, one two-input lane of 48 | 43,352 | 0 | 148 / 40 | 1,160 / 2 | no reset | 0 | 56,085 of 56,085 | yes |
-| Combiner, whole | 228,103 | 0 | 290 / 48 | 1,235 / 12 | 1,236 / 141; 1,586 / 52 | 0 | 274,624 of 274,624 | yes |
+| Farrow bank, one two-input lane of 48 | 50,885 | 0 | 589 / 41 | 1,284 / 4 | no reset | 0 | 65,777 of 65,777 | yes |
+| Combiner, whole | 276,218 | 0 | 482 / 56 | 1,344 / 10 | 1,142 / 140; 1,534 / 50 | 0 | 346,956 of 346,956 | yes |
 | Noise source 0, whole | 117,453 | 0 | 376 / 42 | 1,299 / 4 | 1,422 / 204; 1,653 / 97 | 0 | 140,579 of 140,579 | yes |
 
 ## Known issues
