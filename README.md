@@ -73,8 +73,8 @@ simulation figures come from the RTL in the simulator.
 | Noise sequence against its software model | bit exact, 2^20 values | bit exact, 2,187,184 values | `make unit-noise` |
 | Noise at both DAC outputs with no signal against the reference model | bit exact, 2^20 samples | bit exact, 2^20 samples an output, both builds | `make top-noise_bits`, `make array-noise_bits` |
 | Noise power at the DAC, 3.0, 300 and 6,000 LSB rms, worst of 4 seeds and both outputs | 0.1 dB | +0.045, -0.021, +0.035 dB (Duplex and Array alike) | `make top-noise_power`, `make array-noise_power` |
-| Duplex top-level runs, every DAC word, response and read compared with the reference model | all pass | 116 of 118, the other 2 fail for a listed known issue (stop_hold) | `make test-top` |
-| Array top-level runs, both outputs compared with the reference model | all pass | 86 of 90, the other 4 fail for a listed known issue (stop_hold, host_stress seeds 2 and 3) | `make test-array` |
+| Duplex top-level runs, every DAC word, response and read compared with the reference model | all pass | 118 of 118 | `make test-top` |
+| Array top-level runs, both outputs compared with the reference model | all pass | 90 of 90 | `make test-array` |
 | Relative phase and delay between the Array outputs | within tolerance | 0.072 degree and 0.12 ps worst over 4 seeds | `make test-array` (relative_phase) |
 | Host writes accepted, burst with BREADY high | one a clock | 1.000 writes per clock | `make top-play_swaps` |
 | Refill of a 128-record bank with its arm write | | 2,049 clocks | `make top-play_swaps` |
@@ -84,58 +84,58 @@ simulation figures come from the RTL in the simulator.
 | Test plan cover points | all hit | 26 of 26 | `make coverage` |
 | Sequencer proofs at small sizes with a host write and read every clock: commit order, atomicity, nothing lost or applied twice, host port decisions | pass | pass: k-induction depth 20, three by PDR, three properties bounded to depth 80, cover reached | `make formal` |
 | Mutants killed or proved equivalent | at least 30 rows, half control, at most 2 waived | 39 rows, 20 in control: 33 killed, 4 proved equivalent, 2 waived | `make mutants` |
-| Worst setup slack, Duplex, ASAP7 slow corner, 450 MHz | 0 ps | -56.1 ps (timing report, 68 failing endpoints), +119 ps (layout estimate), clock not relaxed | `make synth` |
-| Worst setup slack, Array, ASAP7 slow corner, 450 MHz | 0 ps | not measured on the present RTL (-394.1 ps and -43 ps before the timing rework) | `make synth SYNTH_BUILD=ARRAY` |
-| Duplex cells, registers and area after synthesis | | 3.43 M cells, 613,325 registers, 678,524 um2, 592 macros | `make synth` |
-| Array cells, registers and area after synthesis | | not measured on the present RTL | `make synth SYNTH_BUILD=ARRAY` |
+| Worst setup slack, Duplex, ASAP7 slow corner, 450 MHz | 0 ps | -386.6 ps (timing report), -90 ps (layout estimate) | `make synth` |
+| Worst setup slack, Array, ASAP7 slow corner, 450 MHz | 0 ps | -394.1 ps (timing report), -43 ps (layout estimate) | `make synth SYNTH_BUILD=ARRAY` |
+| Duplex cells, registers and area after synthesis | | 2.83 M cells, 535,430 registers, 599,403 um2, 592 macros | `make synth` |
+| Array cells, registers and area after synthesis | | 2.88 M cells, 519,512 registers, 523,782 um2, 304 macros | `make synth SYNTH_BUILD=ARRAY` |
 | Full-size Duplex netlist, started from X, single_tap against the reference model | pass, control outputs known after reset | pass, 5,264 DAC words, AXI valids and readys and irq known | `make synth`, then `make gate-single_tap` |
 
-The worst setup slack of each unit in the full-size Duplex synthesis (timing
-report, ps) is listed in the following table. The Array build was not
-synthesized on the present RTL.
+The worst setup slack of each unit in the full-size synthesis (timing
+report, ps) is listed in the following table. It was measured before the
+register unit and the sequencer were joined in one host module and their
+time compares were split.
 
-| Unit | Cells | Worst | Failing endpoints |
-|---|---|---|---|
-| Host side (register unit and sequencer) | 53,001 | -56.1 | 5 |
-| Tap controller | 603,962 | -46.7 | 9 |
-| Delay memory (each) | 188,328 | +522.6 | 0 |
-| Farrow bank (one, two inputs) | 1,759,994 | -6.7 | 38 |
-| Combiner (each) | 209,776 | +386.0 | 0 |
-| Noise source 0 | 110,719 | -52.9 | 16 |
-| Noise source 1 | 110,119 | +1.5 | 0 |
+| Unit | Duplex cells | Duplex worst | Duplex failing endpoints | Array cells | Array worst | Array failing endpoints |
+|---|---|---|---|---|---|---|
+| Register unit | 5,395 | +293.8 | 0 | 5,371 | +18.2 | 0 |
+| Sequencer | 47,634 | -155.8 | 17 | 46,026 | -150.4 | 18 |
+| Tap controller | 438,844 | -250.6 | 1,735 | 669,846 | -394.1 | 3,898 |
+| Delay memory (each) | 188,327 | +522.6 | 0 | 185,682 | +472.4 | 0 |
+| Farrow bank (Duplex: one, two inputs; Array: each) | 1,427,131 | -386.6 | 11,212 | 722,771 | -386.9 | 4,785 |
+| Combiner (each) | 160,719 | -193.3 | 953 | 160,738 | -186.1 | 937 |
+| Noise source (worse of two) | 104,537 | -267.4 | 34 | 104,893 | -313.7 | 34 |
 
 Each unit, or a slice of it where the unit is past the size of one run, was
 laid out alone under `syn/hce_unit.sdc` at 450 MHz, with separate minimum and
 maximum delays on every port, and timed at the slow (WC) and fast (BC)
 corners after routing. The results, from `make pnr-<unit>` and
 `pnr/report.py`, are listed in the following table. Every routed netlist was
-proved equal to its RTL by the equivalence checker. The Farrow lane and the
-combiner were laid out on the present RTL. The other rows come from the RTL
-before the timing rework of the tap controller, the noise source and the
-sequencer, and were not run again (known issues).
+proved equal to its RTL by the equivalence checker. The register unit and
+the sequencer were laid out before they were joined in one host module and
+their time compares were split, and were not laid out again.
 
 | Unit laid out | Cells | Macros | WC setup / hold ps | BC setup / hold ps | Reset recovery / removal ps (WC; BC) | Router DRC | Nets routed | Equivalent |
 |---|---|---|---|---|---|---|---|---|
 | Register unit and sequencer (hce_host), whole | 72,861 | 16 | 159 / 40 | 943 / 5 | 424 / 294; 1,190 / 130 | 0 | 74,462 of 74,462 | yes |
 | Tap controller, one tap | 45,025 | 0 | 285 / 44 | 1,238 / 4 | 1,519 / 106; 1,723 / 38 | 0 | 49,652 of 49,652 | yes |
 | Delay memory, head and one of 12 replicas | 31,945 | 24 | 992 / 46 | 1,424 / 5 | 1,424 / 173; 1,673 / 70 | 0 | 33,623 of 33,623 | yes |
-| Farrow bank, one two-input lane of 48 | 50,885 | 0 | 589 / 41 | 1,284 / 4 | no reset | 0 | 65,777 of 65,777 | yes |
-| Combiner, whole | 276,218 | 0 | 482 / 56 | 1,344 / 10 | 1,142 / 140; 1,534 / 50 | 0 | 346,956 of 346,956 | yes |
+| Farrow bank, one two-input lane of 48 | 43,352 | 0 | 148 / 40 | 1,160 / 2 | no reset | 0 | 56,085 of 56,085 | yes |
+| Combiner, whole | 228,103 | 0 | 290 / 48 | 1,235 / 12 | 1,236 / 141; 1,586 / 52 | 0 | 274,624 of 274,624 | yes |
 | Noise source 0, whole | 117,453 | 0 | 376 / 42 | 1,299 / 4 | 1,422 / 204; 1,653 / 97 | 0 | 140,579 of 140,579 | yes |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Timing at 450 MHz not met at full size | The Duplex build misses the clock by -56.1 ps in the timing report (68 endpoints) and meets it with +119 ps in the layout estimate (`make synth`), after the carry-save rework of the Farrow bank, the combiner and the noise transform, the two-clock loops of the tap controller and the split time compares of the sequencer (the first of two runs gave -112.4 ps and -82 ps before the last accumulator changes). The failing families are two sequencer fetch sums (the record time, and the group time from the start time, -56.1 ps), noise source 0's transform stage 2 from the Z carry (-52.9 ps), the delay accumulator's loop from its shared high-part register (-46.7 ps) and the tap controller's window select fanning out to the Farrow window registers (-6.7 ps, 38 endpoints). The Array build was not synthesized on the present RTL, and its tap controller's row path with the output offsets misses by -61.7 ps in a two-output slice synthesized alone. |
-| Layout at reduced sizes | The tap controller, delay memory and Farrow bank were laid out as one slice each, noise source 1 was not laid out (it differs from source 0 only in its addend), and no build was laid out whole. The combiner meets timing only with repair margins of 40 ps setup and 15 ps hold set for it alone in `pnr/units.mk`. Hold slack at BC is 2 to 12 ps on every unit. The tap controller slice, the host side and the noise source changed in the timing rework and were not laid out again, so their layout rows are those of the earlier RTL. |
+| Timing at 450 MHz not met at full size | After two attempts the full-size synthesis misses the clock in both builds, by -386.6 ps (Duplex) and -394.1 ps (Array) in the timing report and -90 ps and -43 ps in the layout estimate (tables above, `make synth`). The worst paths are the Farrow subfilter stage that forms the constant products of the window's pair sums, the tap controller's single-cycle loops, the first partial products of the combiner's coefficient multiply, the noise source's scale and transform products and a few sequencer paths. Every unit or slice laid out alone meets timing at both corners, but no full-size build was laid out. A rework that put the Farrow constant products and Horner steps, the combiner, rotation and noise transform products in carry-save form and split the tap controller's loops over two clocks reached -56.1 ps in the timing report and +119 ps in the layout estimate for Duplex, but it made the design about ten times larger for Verilator (lint took 28 minutes, and the coverage build wrote 1.9 GB of C++ that could not be compiled in the CI time), so it is not in this release. The sequencer's split time compares and the host module are in. |
+| Layout at reduced sizes | The tap controller, delay memory and Farrow bank were laid out as one slice each, noise source 1 was not laid out (it differs from source 0 only in its addend), and no build was laid out whole. The combiner meets timing only with repair margins of 40 ps setup and 15 ps hold set for it alone in `pnr/units.mk`. Hold slack at BC is 2 to 12 ps on every unit. The host module was not laid out after its time compares were split. |
 | Three sequencer properties bounded | That the drain after a stop ends inside the 15-clock hold, that a cancel drops only a host commit, and that no host write shares a bank with the fetch are proved to depth 80 only, and the local and fetch proofs assume them. The unbounded proof that a group reaches the pending set in time (task time of `formal/hce_seq.sby`) did not finish in 20 minutes and is not in CI. Two attempts at k-induction to depth 20 with invariants over the pending set, playback state, bank ownership, fetch state and stop hold passed the base case to depth 20, but induction failed on the lateness limit of the fetch after a start (first attempt: the first fetch waiting for its bank, second: the limit taken from the start time), and each run took about 15 minutes beside other jobs. The invariants run in simulation as assertions of the sequencer checker. |
 | Drain margin at full size not proved | With 12-record groups a fetch stays unstaged for up to 14 clocks (`make unit-seq`), so a drain whose fetch started one clock before the stop is staged with one clock of the hold left. Such a stop needs the first group of a start, whose lateness floor is still the one of the previous playback for two clocks. By count the sequencer then leaves the stopping state one clock after the hold ends. The proofs run with groups of 2 records and do not reach this case, and the sequencer unit test performs no drain. |
 | One sequencer branch not covered | 143 of 144 sequencer branches are hit (`make coverage`). |
 | Mutants M12 and M32 waived | Reset values that no reachable state reads (dv/mutants/waivers.tsv). |
 | Unit synthesis needs a flat file list | `make synth` does not follow a `-f` line inside `SYNTH_F`, so a layout wrapper synthesized alone with `SYNTH_F=pnr/units.f` stops with an error, and its sources must be listed in one flat file. |
 | Register copies do not survive synthesis | Synthesis joins equal registers, so copies written in the RTL to cut fan-out are merged back. |
-| Full-size synthesis needs about 16 GB | The Duplex run took about 30 minutes on 8 cores at high effort beside other jobs, with a peak of 16.0 GB, so the two builds cannot be synthesized side by side on a 24 GB machine. |
+| Full-size synthesis needs about 14 GB | It took about 20 minutes on 8 cores at high effort, and was killed once for lack of memory beside other jobs. |
 
 ## Documents
 
