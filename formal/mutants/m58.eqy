@@ -5,11 +5,11 @@
 # the step sums. The sink drives nothing, so no output can change.
 
 [gold]
-read_verilog -sv -I ../../rtl/include ../../rtl/hce_tap_dsum.v ../../rtl/hce_tap_accum.v
+read_verilog -sv -I ../../rtl/include ../../rtl/hce_tap_dsum.v ../../rtl/hce_tap_split_add.v ../../rtl/hce_tap_accum.v
 prep -top hce_tap_accum
 
 [gate]
-read_verilog -sv -I ../../rtl/include ../../rtl/hce_tap_dsum.v ../../build/mutants/M58/rtl/hce_tap_accum.v
+read_verilog -sv -I ../../rtl/include ../../rtl/hce_tap_dsum.v ../../rtl/hce_tap_split_add.v ../../build/mutants/M58/rtl/hce_tap_accum.v
 prep -top hce_tap_accum
 
 [strategy sat]
