@@ -13,103 +13,63 @@ module hce_csa #(
 );
 
   // verilog_format: off
-  localparam LEVELS = level_count(INPUTS);
-  localparam SLOTS  = (INPUTS > OUTPUTS) ? INPUTS : OUTPUTS;
+  localparam GROUPS = INPUTS / 3;
+  localparam NEXT   = 2 * GROUPS + INPUTS % 3;
   // verilog_format: on
 
   input wire [INPUTS*WIDTH-1:0] terms;
   output wire [OUTPUTS*WIDTH-1:0] sums;
 
-  // Constant functions, run during elaboration only, so they are left out
-  // of coverage
-  /* verilator coverage_off */
-  // Vectors left after a number of 3:2 levels
-  function integer count_after;
-    input integer count;
-    input integer levels;
-    integer step;
-    begin
-      count_after = count;
-      for (step = 0; step < levels; step = step + 1) begin
-        if (count_after > OUTPUTS) count_after = 2 * (count_after / 3) + count_after % 3;
-      end
-    end
-  endfunction
-
-  function integer level_count;
-    input integer count;
-    integer left;
-    begin
-      left = count;
-      level_count = 0;
-      while (left > OUTPUTS) begin
-        left = 2 * (left / 3) + left % 3;
-        level_count = level_count + 1;
-      end
-    end
-  endfunction
-  /* verilator coverage_on */
-
   // ==========================================================================
-  // Levels of full adders
+  // One level of full adders, then the rest of the tree
   // ==========================================================================
-  // Level l holds SLOTS vectors, those past its count tied to zero. A carry
+  // Each level is an instance of its own, so every level drives a vector of
+  // its own and the simulator's dataflow pass sees no false cycle. A carry
   // out of the top bit is dropped modulo 2^W and wraps to bit 0 modulo
   // 2^W - 1, because 2^W = 1 there.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [(LEVELS+1)*SLOTS*WIDTH-1:0] level_bus;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  genvar level;
-  genvar slot;
+  genvar group;
   generate
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_input
-      if (slot < INPUTS) begin : g_term
-        assign level_bus[slot*WIDTH+:WIDTH] = terms[slot*WIDTH+:WIDTH];
-      end else begin : g_zero
-        assign level_bus[slot*WIDTH+:WIDTH] = {WIDTH{1'b0}};
+    if (INPUTS <= OUTPUTS) begin : g_done
+      if (INPUTS < OUTPUTS) begin : g_pad
+        assign sums = {{(OUTPUTS - INPUTS) * WIDTH{1'b0}}, terms};
+      end else begin : g_same
+        assign sums = terms;
       end
-    end
+    end else begin : g_level
+      wire [NEXT*WIDTH-1:0] reduced;
 
-    for (level = 0; level < LEVELS; level = level + 1) begin : g_level
-      localparam COUNT = count_after(INPUTS, level);
-      localparam GROUPS = COUNT / 3;
-      localparam NEXT = count_after(INPUTS, level + 1);
-      localparam BASE = level * SLOTS;
-      localparam NEXT_BASE = (level + 1) * SLOTS;
+      for (group = 0; group < GROUPS; group = group + 1) begin : g_adder
+        wire [WIDTH-1:0] a = terms[(3*group)*WIDTH+:WIDTH];
+        wire [WIDTH-1:0] b = terms[(3*group+1)*WIDTH+:WIDTH];
+        wire [WIDTH-1:0] c = terms[(3*group+2)*WIDTH+:WIDTH];
+        // The top carry is dropped modulo 2^W
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [WIDTH-1:0] carry = (a & b) | (a & c) | (b & c);
+        /* verilator lint_on UNUSEDSIGNAL */
 
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-        if (slot < GROUPS) begin : g_adder
-          wire [WIDTH-1:0] a = level_bus[(BASE+3*slot)*WIDTH+:WIDTH];
-          wire [WIDTH-1:0] b = level_bus[(BASE+3*slot+1)*WIDTH+:WIDTH];
-          wire [WIDTH-1:0] c = level_bus[(BASE+3*slot+2)*WIDTH+:WIDTH];
-          // The top carry is dropped modulo 2^W
-          /* verilator lint_off UNUSEDSIGNAL */
-          wire [WIDTH-1:0] carry = (a & b) | (a & c) | (b & c);
-          /* verilator lint_on UNUSEDSIGNAL */
-
-          assign level_bus[(NEXT_BASE+2*slot)*WIDTH+:WIDTH] = a ^ b ^ c;
-          if (END_AROUND != 0) begin : g_wrap
-            assign level_bus[(NEXT_BASE+2*slot+1)*WIDTH+:WIDTH] = {
-              carry[WIDTH-2:0], carry[WIDTH-1]
-            };
-          end else begin : g_drop
-            assign level_bus[(NEXT_BASE+2*slot+1)*WIDTH+:WIDTH] = {carry[WIDTH-2:0], 1'b0};
-          end
-        end
-
-        if (slot >= 2 * GROUPS && slot < NEXT) begin : g_pass
-          assign level_bus[(NEXT_BASE+slot)*WIDTH+:WIDTH] =
-              level_bus[(BASE+slot+GROUPS)*WIDTH+:WIDTH];
-        end
-
-        if (slot >= NEXT) begin : g_unused
-          assign level_bus[(NEXT_BASE+slot)*WIDTH+:WIDTH] = {WIDTH{1'b0}};
+        assign reduced[(2*group)*WIDTH+:WIDTH] = a ^ b ^ c;
+        if (END_AROUND != 0) begin : g_wrap
+          assign reduced[(2*group+1)*WIDTH+:WIDTH] = {carry[WIDTH-2:0], carry[WIDTH-1]};
+        end else begin : g_drop
+          assign reduced[(2*group+1)*WIDTH+:WIDTH] = {carry[WIDTH-2:0], 1'b0};
         end
       end
+
+      // Terms left over from the groups of three
+      if (NEXT > 2 * GROUPS) begin : g_pass
+        assign reduced[NEXT*WIDTH-1:2*GROUPS*WIDTH] = terms[INPUTS*WIDTH-1:3*GROUPS*WIDTH];
+      end
+
+      hce_csa #(
+          .WIDTH     (WIDTH),
+          .INPUTS    (NEXT),
+          .OUTPUTS   (OUTPUTS),
+          .END_AROUND(END_AROUND)
+      ) u_next (
+          .terms(reduced),
+          .sums (sums)
+      );
     end
   endgenerate
-
-  assign sums = level_bus[LEVELS*SLOTS*WIDTH+:OUTPUTS*WIDTH];
 
 endmodule
