@@ -250,28 +250,41 @@ Commit handling
 ~~~~~~~~~~~~~~~
 
 The commit pulse and lane reach every tap through a wide fan-out, so they only
-select among finished sums. In the clock of a loop, every value that the
-commit can need is summed from the loop state in parallel. For the delay
-accumulator with state A (lane 0 of clock m), old rate R and new rate R', lane
-k under commit lane j is A + k R for k < j and A + j R + (k - j) R' from j
-onwards. The ten pairs j <= k of these sums, each a 53-bit sum saturated like
-the loop, are registered at E(m + 3), and the next clock only selects among
-them. A commit that loads a delay D gives D + d R' instead, and one whose
-A + j R clamps restarts from the bound that was hit, which gives the bound
-plus d R'. Both are precomputed for d = 0 to 4, each sum over three clocks.
-The loop itself selects among A + 4 R, A + j R + (4 - j) R' for the four
-commit lanes, and the precomputed value for d = 4 - j.
+select among finished sums. For the delay accumulator with state A (lane 0 of
+clock m), old rate R and new rate R', lane k under commit lane j is A + k R
+for k < j and A + j R + (k - j) R' from j onwards. No delay sum is formed in
+one clock. Each is summed from A(m - 1) over two clocks, the low 24 bits and
+their carry in clock m - 1 and the rest with the clamp in clock m, with the
+upper bits of A(m - 1) stepped by one either way in advance. Between commits
+A(m) = A(m - 1) + 4 R, and a sum that clamps after two steps in one
+direction clamps exactly where their total does.
 
-Whether A + j R clamps is predicted a clock ahead from the sum of the
-previous A and (4 + j) R, which needs the clock before a commit to run on the
-same rate. This holds because commits are at least COMMIT_LEAD / 4 = 16
-clocks apart.
+The loop itself forms A(m + 1) from A(m - 1): A(m - 1) + 8 R without a
+commit, A(m - 1) + V(j) with V(j) = (4 + j) R + (4 - j) R' at a commit, and
+A(m - 1) + P(j) with P(j) = j R + (8 - j) R' in the clock after a commit,
+whose sum starts from A(m) in the commit clock. The ten lane sums of clock m
+are registered at E(m + 3) as A(m - 1) + 4 R plus their step, and the next
+clock only selects among them. The old lanes of the clock after a commit are
+summed from A(m - 2) with the sixteen steps V(j) + k R', and the commit lane
+only chooses among their registered low parts, so that it selects no step
+before an adder.
+
+A commit that loads a delay D gives D + d R' instead, and one whose A + j R
+clamps restarts from the bound that was hit, which gives the bound plus d R'.
+Both are precomputed for d = 0 to 8, each sum over three clocks. A commit at
+lane 0 also restarts when A(m) was itself clamped, because V(0) assumes that
+A(m) = A(m - 1) + 4 R. Whether A(m) and A(m) + j R clamp is predicted from
+A(m - 2) + (8 + j) R, summed like the loop, which needs the two clocks before
+a commit to run on the same rate. This holds because commits are at least
+COMMIT_LEAD / 4 = 16 clocks apart. Lane 0 of an old set never sets its clamp
+flag, and where A(m) was clamped the flag of every other old lane is set, as
+the interface specification requires.
 
 The record fields that these sums use are captured while ``seq_pend_valid``
 is high, and all values derived from them settle in seven clocks, within the
 eight clocks for which the sequencer holds the record stable. Every sum of
-steps takes two clocks, the low half and its carry first. HCE_LAT_APPLY
-therefore stays at 2.
+steps takes two clocks, the low half and its carry first, and none is more
+than two sums deep. HCE_LAT_APPLY therefore stays at 2.
 
 The NCO and the two gain ramps use the same scheme for their lanes, on their
 delayed copy of the record. Lane k of the NCO is P + j F + (k - j) F', or
@@ -282,6 +295,14 @@ registered. The delayed commit is known a clock ahead inside the unit, so
 these two loops register the step or the load value of the next clock in
 advance and hold one sum and one choice.
 
+The phase P and the gain level L are each held as two 16-bit halves. The low
+half adds the low half of the step, and the high half adds the high half of
+the step and the low carry a clock later, so neither loop holds a 32-bit
+carry chain. The lane sums follow the same split. The carries of their low
+halves are registered with the high halves of their steps, and the high
+halves are added a clock later from the high half of the loop. The lane
+selects and ramp flags are delayed by one clock to meet them.
+
 Pipeline
 ~~~~~~~~
 
@@ -290,19 +311,23 @@ The delay path is registered as listed in the following table.
 ==========  ====================================================================
 Edge        Registered
 ==========  ====================================================================
-E(m + 2)    ``seq_apply`` and ``seq_apply_lane``, in hce_seq
+E(m + 1)    low parts of the old lanes after a commit, from A(m - 1)
+E(m + 2)    ``seq_apply`` and ``seq_apply_lane``, in hce_seq, low parts of the
+            loop and lane sums from A(m - 1), the old lane low parts chosen
+            by the previous commit lane
 E(m + 3)    accumulator, predicted clamp flags, the ten lane sums, commit lane
             and load selects, Array offsets of each lane
 E(m + 4)    lane delays and lane clamp flags
-E(m + 5)    integer delay and fraction of each output, with the Array offset
+E(m + 5)    integer delay and fraction of each output, with the Array offset,
+            the integer part summed for both carries of the fraction
 E(m + 6)    ``tc_row`` from the first lane of the new set, in the output with
-            the larger delay
+            the larger delay, both starts formed beside the compare
 E(m + 7)    window offsets, modulo 64
 E(m + 11)   ``tc_sel``, ``tc_offset`` and ``tc_mu``, through delay lines
 ==========  ====================================================================
 
 The NCO and gain loops run LATE = HCE_LAT_ROW + HCE_LAT_MEM + HCE_LAT_FARROW -
-7 - (HCE_LAT_APPLY + 1) clocks behind the commit pulse, 21 with the present
+8 - (HCE_LAT_APPLY + 1) clocks behind the commit pulse, 12 with the present
 budget, from a two-entry queue of captured records. The coefficient path is
 registered as listed in the following table, whose edges hold for
 HCE_LAT_FARROW = 20 and move with it.
@@ -310,15 +335,18 @@ HCE_LAT_FARROW = 20 and move with it.
 ==========  ====================================================================
 Edge        Registered
 ==========  ====================================================================
-E(m + 23)   delayed commit pulse and lane, head of the record queue, next loop
+E(m + 22)   delayed commit pulse and lane, head of the record queue, next loop
             steps
-E(m + 24)   NCO and gain loops, their lane sums and selects, ramp flags
-E(m + 25)   lane phases and gains, enable and Array phase offsets of each lane
+E(m + 23)   low halves of the NCO and gain loops, low carries and high step
+            halves of their lane sums, lane selects, ramp flags
+E(m + 24)   high halves of the loops and lane sums, enable and Array phase
+            offset of each lane
+E(m + 25)   lane phases and gains
 E(m + 26)   quadrant and folded table index of the angle rounded to 12 bits
 E(m + 27)   sine and cosine magnitudes and signs, gI + gQ
 E(m + 28)   product operands, with the quadrant signs on the gains
-E(m + 29)   partial products, each operand split at bit 9
-E(m + 30)   real and imaginary parts, low and high halves apart
+E(m + 29)   real and imaginary parts, each as a sum and a carry vector
+E(m + 30)   bit 16 of each part and the carry out of it, high bits held
 E(m + 31)   ``tc_coef``, rounded
 ==========  ====================================================================
 
@@ -326,16 +354,23 @@ The coefficient is formed from three products, cI = k1 - k3 and
 cQ = k1 + k2 with k1 = C (gI + gQ), k2 = gI (S - C) and k3 = gQ (S + C), so
 that every sine, cosine and gain operand feeds a single product. S - C and
 S + C are the sum or the difference of the table magnitudes, and the
-quadrant signs are put on the gains, so that no product needs a negation
-after it. The sums are exact, so the result equals cI and cQ as the
-interface specification defines them. Each product is taken as two partial products
-in one clock and summed in the next two, as the combiner does.
+quadrant signs are put on the gains, with the sign of k3 as well, so that no
+product needs a negation after it. The sums are exact, so the result equals
+cI and cQ as the interface specification defines them.
+
+No stage holds a multiply and its final add. The 19 partial products of each
+product, one for each magnitude bit, are biased to be positive and reduced
+with a constant to a sum and a carry vector, and k1 is added to k2 and to
+k3 in the same clock, all modulo 2^34 and without a carry chain. k1 carries
+the rounding half of both parts. The low 17 bits of each part are added in
+the next clock, which keeps bit 16 and the carry out of it, and the high
+bits are added with that carry in the clock after.
 
 Elaboration fails unless 8 <= LATE <= 30. The record copy and its
 precompute need 8 clocks before the delayed commit, and the queue must drain
 before a third commit, which comes no sooner than 32 clocks after the first.
-HCE_LAT_FARROW can therefore drop to 7 clocks. The unit testbench passes with
-HCE_LAT_FARROW set to 14 and to 7.
+HCE_LAT_FARROW can therefore lie between 8 and 30 clocks. The unit testbench
+passes with HCE_LAT_FARROW set to 8, 18 and 30 (``make unit-tap_ctrl``).
 
 hce_delay_mem
 -------------
@@ -380,44 +415,79 @@ Stage   Work
 ======  ===========================================================
 1       block select, coarse window shift by ``offset[5:2]``
 2       fine shift by ``offset[1:0]``, pair sums and differences
-3       constant products, summed in two groups of alternate pairs
-4       group sum, rounding to b(m)
-5, 6    Horner step m = 3: partial products of h and u, then their
-        sum with b(3)
+3       coefficient digit terms of each order reduced to two
+        carry-save rows
+4       row sum, rounding to b(m)
+5, 6    Horner step m = 3: partial products of h and u reduced to
+        two carry-save rows, then their sum with b(3)
 7, 8    Horner step m = 2
 9, 10   Horner step m = 1
 11, 12  Horner step m = 0, ``fb_y`` registered
 ======  ===========================================================
 
-Each product h * u is split at fraction bit 8 into two 18 x 8 products,
-P = h * u[15:8] and L = h * u[7:0], so that no stage holds a whole 18 x 16
-multiply. The first clock of a step registers P[25:8], L[25:16] and the
-2-bit carry of ``P[7:0] + L[15:8] + 2^7``, and the second adds them to b(m).
-The low 8 bits of L never reach the rounded result. In a bank of two inputs
-the second input takes its own copy of the fraction at each step. The lane
-has no padding: HCE_LAT_FARROW must equal its 12 stages, and elaboration
-fails otherwise.
+Each coefficient is taken in canonical signed digits, which are found from
+the table during elaboration. A nonzero digit adds the pair value shifted to
+the digit, with its sign bit inverted so that the term needs no sign
+extension, and a digit of -1 adds the complement instead. The offsets that
+this leaves and the rounding constant form one constant term. An order has
+16 to 28 terms, and stage 3 reduces them in carry-save form (hce_csa,
+modulo 2^30) to two 30-bit rows. Stage 4 holds the only carry-propagate add
+of the subfilter.
+
+Each product h * u is taken as 16 partial products, h * u[j] shifted by j,
+the one of u[15] with weight -2^15. Their sign offsets and the rounding
+constant 2^15 form one more row. The first clock of a step reduces the 17
+rows to two in carry-save form modulo 2^34. The second clock adds b(m) at
+bit 16 with one carry-save level, adds the two rows and registers bits 33 to
+16 as the new h. No clock holds both a multiply and its carry-propagate add.
+In a bank of two inputs the second input takes its own copy of the fraction
+at each step. The lane has no padding: HCE_LAT_FARROW must equal its 12
+stages, and elaboration fails otherwise.
+
+The two-input lane (hce_pnr_farrow_lane) was synthesized alone at the ASAP7
+slow corner with
+``make synth SYNTH_TOP=hce_pnr_farrow_lane SYNTH_F=dv/unit/farrow_bank/rtl.f
+SYNTH_SDC=syn/hce_unit.sdc SYNTH_UNITS=""``. It meets the 2,222 ps clock
+without relaxing it, and its worst path is the stage 4 row sum. The results
+are listed in the following table.
+
+=====================================  ===========
+Figure                                 Value
+=====================================  ===========
+Worst slack, timing report             +380 ps
+Worst slack, layout estimate           +358 ps
+Worst slack, Horner steps              +636 ps
+Worst slack, border input              +711 ps
+Cells                                  35,854
+Registers                              4,876
+Area                                   5,269 um2
+=====================================  ===========
 
 hce_combiner
 ------------
 
 hce_combiner serves one output. It takes ``fb_y`` and ``tc_coef`` at
 E(m + 23) and the noise samples ``noise_i`` and ``noise_q`` (4 x 24 bits) at
-E(m + 28), and registers the DAC word at E(m + 34). An attenuation or format
+E(m + 29), and registers the DAC word at E(m + 34). An attenuation or format
 value first sampled from hce_regs at E(k + 3) applies to the DAC word launched
 at E(k + 8). It owns the saturation counters, cleared by ``regs_sat_clear``,
 and pulses ``comb_sat_ev`` on any saturation. The counts leave the unit from
 their own output registers, one clock behind the counters. It holds its
 outputs at zero until E(HCE_LATENCY) with a reset counter.
 
-No stage holds an add wider than 29 bits. Each 18 x 18 product is taken as two
-18 x 9 parts, split at sample bit 9, and the low and high fields of the real
-and imaginary parts are summed apart. The 24 fields of a lane and component
-(the high fields 9 bits up) are reduced in carry-save form modulo 2^40, which
-is exact because every tap product lies within +-2^35. The attenuation is
-taken as five 8 x 16 products, and these are reduced with the noise term in
-carry-save form. The carry-save levels are those of the noise source
-(hce_csa). Each of the eight scale units samples its own copy of ATT.
+No stage holds both a multiply and an add, and no add is wider than 29 bits.
+A coefficient product is formed as 18 partial product rows, one for each
+sample bit, each holding the coefficient with its sign bit complemented. The
+row of the sample sign bit and every row of cQ yQ are complemented whole, so
+that the rows are non-negative, and the constants this leaves add up to
+-(2^18 - 1)^2 for the real part and one more for the imaginary part. The 36
+rows of each part are reduced in carry-save form to 6 vectors in stage 2, and
+with the constant to a pair modulo 2^40 in stage 3. The 24 vectors of a lane
+and component are reduced to 2 in stage 4, which is exact because every tap
+product lies within +-2^35. The attenuation is formed the same way, as 16
+rows of the sum and a constant, and the 6 vectors left are reduced with the
+noise term. The carry-save levels are those of the noise source (hce_csa).
+Each of the eight scale units samples its own copy of ATT.
 
 The stages are listed in the following table.
 
@@ -425,35 +495,41 @@ The stages are listed in the following table.
 Stage   Work
 ======  ===========================================================
 1       ``fb_y`` and ``tc_coef`` registered at the unit border
-2       partial products, each 18 x 18 product as two 18 x 9 parts
-3       low and high fields of the real and imaginary parts
-4       carry-save reduction of 24 fields to 2
+2       partial product rows of the real and imaginary parts,
+        carry-save reduction of 36 rows to 6
+3       carry-save reduction with the constant to a pair
+4       carry-save reduction of 24 vectors to 2
 5       add of sum bits 19 to 0
 6       add of sum bits 39 to 20 with the low carry, beside which
-        the noise (with the rounding constant), ATT and OUT_CTRL are
-        sampled
-7       attenuation as five 8 x 16 products
-8       carry-save reduction of the products and the noise term to 2,
-        carry out of the 29 dropped bits
+        ATT and OUT_CTRL are sampled
+7       attenuation as 16 rows and a constant, carry-save reduction
+        to 6, beside which the noise is taken with the rounding
+        constant
+8       carry-save reduction of the 6 vectors and the noise term to
+        2, carry out of the 29 dropped bits
 9       add of value bits 13 to 0 with that carry
 10      add of value bits 27 to 14 with the low carry
 11      saturation, format, DAC word and saturation flags
 ======  ===========================================================
 
 The unit synthesized alone at the ASAP7 slow corner (``make synth`` with
-``SYNTH_TOP=hce_combiner``, ``SYNTH_UNITS=""`` and ``syn/hce_unit.sdc``)
-meets the 2,222 ps clock by the layout estimate. Every endpoint that fails in
-the timing report is a stage 2 partial product. The results are listed in
+``SYNTH_TOP=hce_combiner``, ``SYNTH_UNITS=""``, ``SYNTH_THREADS=2`` and
+``syn/hce_unit.sdc``) meets the 2,222 ps clock in the timing report and by the
+layout estimate, without relaxing it. The worst internal path is the
+saturation counter increment, the worst datapath path the stage 6 add, and
+the worst path from a port the noise into stage 7. The results are listed in
 the following table.
 
 =====================================  ===========
 Figure                                 Value
 =====================================  ===========
-Worst slack, timing report             -249 ps
-Worst slack, layout estimate           +15 ps
-Cells                                  168,623
-Registers                              23,348
-Area                                   25,421 um2
+Worst slack, timing report             +415 ps
+Worst slack, stage 6 add               +533 ps
+Worst slack, from or to a port         +1,163 ps
+Worst slack, layout estimate           +515 ps
+Cells                                  216,554
+Registers                              28,044
+Area                                   31,433 um2
 =====================================  ===========
 
 hce_noise
@@ -462,7 +538,7 @@ hce_noise
 hce_noise serves one output (parameter ``OUTPUT_INDEX``). It takes
 ``regs_noise_level``, ``regs_noise_reseed`` and ``regs_seed`` from hce_regs
 and registers ``noise_i`` and ``noise_q`` (lane k at ``[24k +: 24]``) for
-output clock m at E(m + 28). Each lane of the LCG is a ring of 4 registers
+output clock m at E(m + 29). Each lane of the LCG is a ring of 4 registers
 that leaps 32 values a clock, and each lane of the MRG a ring of 8 registers
 that computes a block of 8 values from the block 8 clocks earlier. A restart
 fills the rings from the seed through two serial step engines, which is why a
@@ -477,8 +553,13 @@ the carry out of bit 30 wrapped to bit 0, and only the last pair is added.
 Modulo 2^64 the carry out of bit 63 is dropped and each complemented term is
 corrected by a constant. The transform forms r tt as C1 tt + h tt, which
 equals the specification's (C1 + h) tt exactly, so C1 tt is taken beside C2 tt
-and the add of C1 and h is never made. Each MRG lane keeps its own copy of the
-five history values and each scale lane its own copy of the level.
+and the add of C1 and h is never made. The products C2 tt, C1 tt and h tt are
+formed by hce_noise_product as one row for each bit of tt, with the sign bit
+of the other factor complemented, and a constant row, reduced in carry-save
+form. Each product is added a stage after its rows. h tt is kept as a pair
+modulo 2^40 and reduced with C0 2^14 + C1 tt before the last add. Each MRG
+lane keeps its own copy of the five history values and each scale lane its own
+copy of the level.
 
 The stages of one lane are listed in the following table. The step engines
 of the restart use the same step modules.
@@ -498,14 +579,17 @@ LCG step     1      shifted terms and constant, carry-save reduction to 2
              2      add of bits 21 to 0
              3      add of bits 42 to 22
              4      add of bits 63 to 43, ring value or loaded value
-Transform    1      Z = X + Y 2^32, carry select on 16-bit halves
-             2      leading zeros of U, bits below the leading one
+Transform    1      Z = X + Y 2^32, low half and both upper halves
+             2      upper half chosen, leading zeros of U, bits below the
+                    leading one
              3      table entry
-             4      C2 tt and C1 tt, each as two parts split at tt bit 8
-             5      h and C1 tt
-             6      h tt as two parts, C0 2^14 + C1 tt from bit 14 up
-             7      h tt, carry out of the bits below 2^14
-             8      y and G
+             4      rows of C2 tt and C1 tt, carry-save reduction to 6
+             5      carry-save reduction to 2
+             6      h and C1 tt
+             7      rows of h tt reduced to 2, C0 2^14 + C1 tt from bit 14 up
+             8      carry-save sum of h tt and C0 2^14 + C1 tt, carry out of
+                    the bits below 2^14
+             9      y and G
 Scale        0      copy of NOISE_LEVEL
              1      G M as 16 rows, carry-save reduction to 2
              2      add of bits 17 to 0
@@ -517,19 +601,27 @@ Scale        0      copy of NOISE_LEVEL
 The MRG and LCG loops are exactly 8 and 4 stages deep, because the leap
 constants of ``rtl/include/hce_noise_table.vh`` are made for those depths.
 A level sampled into the scale at E(x) applies to the noise registered at
-E(x + 5).
+E(x + 5). NOISE_LEVEL passes one shared register in hce_noise before the
+lane copies. This matches the ninth transform stage, so that a level write
+still reaches the DAC words given by the interface specification.
 
 The unit synthesized alone at the ASAP7 slow corner (``make synth`` with
-``SYNTH_TOP=hce_noise`` and ``syn/hce_unit.sdc``) meets the 2,222 ps clock.
-The results are listed in the following table.
+``SYNTH_TOP=hce_noise``, ``SYNTH_UNITS=""``, ``SYNTH_THREADS=2`` and
+``syn/hce_unit.sdc``) meets the 2,222 ps clock in the timing report and by the
+layout estimate, without relaxing it. The worst internal path is transform
+stage 2, from the registered carry of Z to the position bits, and the worst
+path from a port is the reseed input into the restart engine. The results are
+listed in the following table.
 
 =====================================  ===========
 Figure                                 Value
 =====================================  ===========
-Worst slack, timing report             +53 ps
-Worst slack, layout estimate           +68 ps
-Cells                                  105,637
-Registers                              17,727
+Worst slack, timing report             +191 ps
+Worst slack, from or to a port         +1,116 ps
+Worst slack, layout estimate           +303 ps
+Cells                                  109,687
+Registers                              20,060
+Area                                   16,449 um2
 =====================================  ===========
 
 hce_ram_1r1w

@@ -14,19 +14,19 @@ module hce_comb_scale (
   `include "hce_params.vh"
 
   localparam SUM_WIDTH = HCE_COEF_WIDTH + HCE_INTERP_WIDTH + 4;
-  localparam PARTS = 5;
-  localparam PART_WIDTH = SUM_WIDTH / PARTS;
-  localparam TOP_BASE = (PARTS - 1) * PART_WIDTH;
-  localparam TOP_WIDTH = SUM_WIDTH - TOP_BASE;
-  localparam PART_PROD_WIDTH = PART_WIDTH + HCE_ATT_WIDTH;
-  localparam TOP_PROD_WIDTH = TOP_WIDTH + HCE_ATT_WIDTH + 1;
+  localparam ROWS = HCE_ATT_WIDTH + 1;
+  localparam PARTS = 6;
   localparam SCALED_WIDTH = SUM_WIDTH + HCE_ATT_WIDTH + 1;
   localparam NOISE_ROUND_WIDTH = HCE_NOISE_WIDTH + 1;
   localparam VALUE_WIDTH = SCALED_WIDTH - HCE_OUT_SHIFT;
   localparam VALUE_LOW = VALUE_WIDTH / 2;
   localparam VALUE_HIGH = VALUE_WIDTH - VALUE_LOW;
   localparam NOISE_PAD = SCALED_WIDTH - NOISE_ROUND_WIDTH - HCE_NOISE_ALIGN;
-  localparam TOP_PAD = SCALED_WIDTH - TOP_PROD_WIDTH - TOP_BASE;
+
+  // Each row holds the sum with its sign bit complemented, and the constant
+  // row takes off the 2^39 that this adds per row, modulo 2^57
+  localparam [SCALED_WIDTH-1:0] SIGN_FIX = {SCALED_WIDTH{1'b0}} -
+      ({{(SCALED_WIDTH - HCE_ATT_WIDTH) {1'b0}}, {HCE_ATT_WIDTH{1'b1}}} << (SUM_WIDTH - 1));
 
   input wire clk;
   input wire rst_n;
@@ -39,7 +39,7 @@ module hce_comb_scale (
   // Attenuation, one copy per unit
   // ---------------------------------------------------------------------------
   // Each of the eight units samples ATT itself at stage 6. One shared
-  // register would drive 40 multipliers and miss the clock.
+  // register would drive the rows of all eight and miss the clock.
   reg [HCE_ATT_WIDTH-1:0] att_s6;
 
   always @(posedge clk or negedge rst_n) begin
@@ -51,46 +51,42 @@ module hce_comb_scale (
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 7: partial products
+  // Stage 7: rows of the 40 x 16 product, carry-save reduction to 6
   // ---------------------------------------------------------------------------
-  // The 40 x 16 product is cut into five 8 x 16 products. Only the top part
-  // of the sum carries the sign.
-  wire [PARTS*SCALED_WIDTH-1:0] prod_aligned;
+  wire [ROWS*SCALED_WIDTH-1:0] rows;
 
-  genvar p;
+  genvar j;
   generate
-    for (p = 0; p < PARTS - 1; p = p + 1) begin : g_part
-      localparam PAD = SCALED_WIDTH - PART_PROD_WIDTH - p * PART_WIDTH;
+    for (j = 0; j < HCE_ATT_WIDTH; j = j + 1) begin : g_row
+      wire [SUM_WIDTH-1:0] bits = {
+        ~(sum[SUM_WIDTH-1] & att_s6[j]), sum[SUM_WIDTH-2:0] & {(SUM_WIDTH - 1) {att_s6[j]}}
+      };
 
-      wire [PART_WIDTH-1:0] field = sum[p*PART_WIDTH+:PART_WIDTH];
-      reg [PART_PROD_WIDTH-1:0] prod_s7;
-
-      always @(posedge clk) begin
-        prod_s7 <= field * att_s6;
-      end
-
-      if (p == 0) begin : g_base
-        assign prod_aligned[0+:SCALED_WIDTH] = {{PAD{1'b0}}, prod_s7};
-      end else begin : g_shift
-        assign prod_aligned[p*SCALED_WIDTH+:SCALED_WIDTH] = {
-          {PAD{1'b0}}, prod_s7, {(p * PART_WIDTH) {1'b0}}
-        };
-      end
+      assign rows[j*SCALED_WIDTH+:SCALED_WIDTH] = {
+        {(SCALED_WIDTH - SUM_WIDTH) {1'b0}}, bits
+      } << j;
     end
   endgenerate
 
-  wire signed [TOP_WIDTH-1:0] sum_top = sum[SUM_WIDTH-1:TOP_BASE];
-  wire signed [HCE_ATT_WIDTH:0] att_signed = {1'b0, att_s6};
+  assign rows[HCE_ATT_WIDTH*SCALED_WIDTH+:SCALED_WIDTH] = SIGN_FIX;
 
-  reg signed [TOP_PROD_WIDTH-1:0] prod_top_s7;
+  wire [PARTS*SCALED_WIDTH-1:0] parts;
+
+  hce_csa #(
+      .WIDTH     (SCALED_WIDTH),
+      .INPUTS    (ROWS),
+      .OUTPUTS   (PARTS),
+      .END_AROUND(0)
+  ) u_rows_csa (
+      .terms(rows),
+      .sums (parts)
+  );
+
+  reg [PARTS*SCALED_WIDTH-1:0] parts_s7;
 
   always @(posedge clk) begin
-    prod_top_s7 <= sum_top * att_signed;
+    parts_s7 <= parts;
   end
-
-  assign prod_aligned[(PARTS-1)*SCALED_WIDTH+:SCALED_WIDTH] = {
-    {TOP_PAD{prod_top_s7[TOP_PROD_WIDTH-1]}}, prod_top_s7, {TOP_BASE{1'b0}}
-  };
 
   // ---------------------------------------------------------------------------
   // Stage 8: carry-save sum with the noise, carry into the kept bits
@@ -111,7 +107,7 @@ module hce_comb_scale (
       .OUTPUTS   (2),
       .END_AROUND(0)
   ) u_csa (
-      .terms({noise_aligned, prod_aligned}),
+      .terms({noise_aligned, parts_s7}),
       .sums (pair)
   );
 

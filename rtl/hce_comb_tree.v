@@ -4,58 +4,37 @@
 
 module hce_comb_tree (
     clk,
-    lows,
-    highs,
+    pairs,
     sum
 );
 
   `include "hce_params.vh"
 
-  localparam LOW_WIDTH = HCE_INTERP_WIDTH / 2;
-  localparam LOW_FIELD = HCE_COEF_WIDTH + LOW_WIDTH + 1;
-  localparam HIGH_FIELD = HCE_COEF_WIDTH + HCE_INTERP_WIDTH - LOW_WIDTH + 1;
+  localparam TERMS = 2 * HCE_TAPS;
   localparam SUM_WIDTH = HCE_COEF_WIDTH + HCE_INTERP_WIDTH + 4;
-  localparam LOW_PAD = SUM_WIDTH - LOW_FIELD;
-  localparam HIGH_PAD = SUM_WIDTH - HIGH_FIELD - LOW_WIDTH;
   localparam SPLIT = SUM_WIDTH / 2;
   localparam UPPER = SUM_WIDTH - SPLIT;
 
   input wire clk;
-  input wire [HCE_TAPS*LOW_FIELD-1:0] lows;
-  input wire [HCE_TAPS*HIGH_FIELD-1:0] highs;
+  input wire [TERMS*SUM_WIDTH-1:0] pairs;
   output wire signed [SUM_WIDTH-1:0] sum;
 
   // Every tap product lies within +-2^35, so the sum of 12 fits 40 bits
-  // although the usual bound asks for 41. The reduction below is taken
-  // modulo 2^40 and is exact for that reason.
+  // although the usual bound asks for 41. The pairs and the reduction below
+  // are taken modulo 2^40 and are exact for that reason.
 
   // ---------------------------------------------------------------------------
-  // Stage 4: carry-save reduction of 24 fields to 2
+  // Stage 4: carry-save reduction of 24 vectors to 2
   // ---------------------------------------------------------------------------
-  wire [2*HCE_TAPS*SUM_WIDTH-1:0] fields;
-
-  genvar t;
-  generate
-    for (t = 0; t < HCE_TAPS; t = t + 1) begin : g_tap
-      wire [LOW_FIELD-1:0] low = lows[t*LOW_FIELD+:LOW_FIELD];
-      wire [HIGH_FIELD-1:0] high = highs[t*HIGH_FIELD+:HIGH_FIELD];
-
-      assign fields[(2*t)*SUM_WIDTH+:SUM_WIDTH] = {{LOW_PAD{low[LOW_FIELD-1]}}, low};
-      assign fields[(2*t+1)*SUM_WIDTH+:SUM_WIDTH] = {
-        {HIGH_PAD{high[HIGH_FIELD-1]}}, high, {LOW_WIDTH{1'b0}}
-      };
-    end
-  endgenerate
-
   wire [2*SUM_WIDTH-1:0] pair;
 
   hce_csa #(
       .WIDTH     (SUM_WIDTH),
-      .INPUTS    (2 * HCE_TAPS),
+      .INPUTS    (TERMS),
       .OUTPUTS   (2),
       .END_AROUND(0)
   ) u_csa (
-      .terms(fields),
+      .terms(pairs),
       .sums (pair)
   );
 

@@ -22,10 +22,8 @@ module hce_combiner (
   `include "hce_params.vh"
 
   localparam ELEMENTS = HCE_TAPS * HCE_LANES;
-  localparam LOW_WIDTH = HCE_INTERP_WIDTH / 2;
-  localparam LOW_FIELD = HCE_COEF_WIDTH + LOW_WIDTH + 1;
-  localparam HIGH_FIELD = HCE_COEF_WIDTH + HCE_INTERP_WIDTH - LOW_WIDTH + 1;
   localparam SUM_WIDTH = HCE_COEF_WIDTH + HCE_INTERP_WIDTH + 4;
+  localparam TAP_FIELDS = 2 * SUM_WIDTH;
   localparam NOISE_ROUND_WIDTH = HCE_NOISE_WIDTH + 1;
   localparam VALUE_WIDTH = SUM_WIDTH + HCE_ATT_WIDTH + 1 - HCE_OUT_SHIFT;
   localparam WAKE_WIDTH = $clog2(HCE_LATENCY + 1);
@@ -54,10 +52,8 @@ module hce_combiner (
   // Stages 1 to 3: tap products
   // ---------------------------------------------------------------------------
   // Fields are regrouped lane-major here so that each tree takes one slice.
-  wire [ELEMENTS*LOW_FIELD-1:0] low_i_s3;
-  wire [ELEMENTS*HIGH_FIELD-1:0] high_i_s3;
-  wire [ELEMENTS*LOW_FIELD-1:0] low_q_s3;
-  wire [ELEMENTS*HIGH_FIELD-1:0] high_q_s3;
+  wire [ELEMENTS*TAP_FIELDS-1:0] pairs_i_s3;
+  wire [ELEMENTS*TAP_FIELDS-1:0] pairs_q_s3;
 
   genvar t;
   genvar k;
@@ -71,10 +67,8 @@ module hce_combiner (
             .clk   (clk),
             .coef  (tc_coef[SOURCE*2*HCE_COEF_WIDTH+:2*HCE_COEF_WIDTH]),
             .sample(fb_y[SOURCE*2*HCE_INTERP_WIDTH+:2*HCE_INTERP_WIDTH]),
-            .low_i (low_i_s3[TARGET*LOW_FIELD+:LOW_FIELD]),
-            .high_i(high_i_s3[TARGET*HIGH_FIELD+:HIGH_FIELD]),
-            .low_q (low_q_s3[TARGET*LOW_FIELD+:LOW_FIELD]),
-            .high_q(high_q_s3[TARGET*HIGH_FIELD+:HIGH_FIELD])
+            .pair_i(pairs_i_s3[TARGET*TAP_FIELDS+:TAP_FIELDS]),
+            .pair_q(pairs_q_s3[TARGET*TAP_FIELDS+:TAP_FIELDS])
         );
       end
     end
@@ -83,8 +77,6 @@ module hce_combiner (
   // ---------------------------------------------------------------------------
   // Noise with the rounding constant
   // ---------------------------------------------------------------------------
-  reg [HCE_LANES*NOISE_ROUND_WIDTH-1:0] noise_round_i_s6;
-  reg [HCE_LANES*NOISE_ROUND_WIDTH-1:0] noise_round_q_s6;
   reg [HCE_LANES*NOISE_ROUND_WIDTH-1:0] noise_round_i_s7;
   reg [HCE_LANES*NOISE_ROUND_WIDTH-1:0] noise_round_q_s7;
 
@@ -94,18 +86,13 @@ module hce_combiner (
       wire [HCE_NOISE_WIDTH-1:0] lane_q = noise_q[k*HCE_NOISE_WIDTH+:HCE_NOISE_WIDTH];
 
       always @(posedge clk) begin
-        noise_round_i_s6[k*NOISE_ROUND_WIDTH+:NOISE_ROUND_WIDTH] <=
+        noise_round_i_s7[k*NOISE_ROUND_WIDTH+:NOISE_ROUND_WIDTH] <=
             {lane_i[HCE_NOISE_WIDTH-1], lane_i} + NOISE_ROUND;
-        noise_round_q_s6[k*NOISE_ROUND_WIDTH+:NOISE_ROUND_WIDTH] <=
+        noise_round_q_s7[k*NOISE_ROUND_WIDTH+:NOISE_ROUND_WIDTH] <=
             {lane_q[HCE_NOISE_WIDTH-1], lane_q} + NOISE_ROUND;
       end
     end
   endgenerate
-
-  always @(posedge clk) begin
-    noise_round_i_s7 <= noise_round_i_s6;
-    noise_round_q_s7 <= noise_round_q_s6;
-  end
 
   // ---------------------------------------------------------------------------
   // Output settings
@@ -148,15 +135,13 @@ module hce_combiner (
 
       hce_comb_tree u_tree_i (
           .clk  (clk),
-          .lows (low_i_s3[k*HCE_TAPS*LOW_FIELD+:HCE_TAPS*LOW_FIELD]),
-          .highs(high_i_s3[k*HCE_TAPS*HIGH_FIELD+:HCE_TAPS*HIGH_FIELD]),
+          .pairs(pairs_i_s3[k*HCE_TAPS*TAP_FIELDS+:HCE_TAPS*TAP_FIELDS]),
           .sum  (sum_i_s6)
       );
 
       hce_comb_tree u_tree_q (
           .clk  (clk),
-          .lows (low_q_s3[k*HCE_TAPS*LOW_FIELD+:HCE_TAPS*LOW_FIELD]),
-          .highs(high_q_s3[k*HCE_TAPS*HIGH_FIELD+:HCE_TAPS*HIGH_FIELD]),
+          .pairs(pairs_q_s3[k*HCE_TAPS*TAP_FIELDS+:HCE_TAPS*TAP_FIELDS]),
           .sum  (sum_q_s6)
       );
 

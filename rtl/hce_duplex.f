@@ -13,7 +13,6 @@ rtl/hce_seq_host.v
 rtl/hce_seq.v
 rtl/hce_host.v
 rtl/hce_tap_pipe.v
-rtl/hce_tap_dsum.v
 rtl/hce_tap_split_add.v
 rtl/hce_tap_accum.v
 rtl/hce_tap_nco.v
@@ -42,6 +41,7 @@ rtl/hce_csa.v
 rtl/hce_noise_lcg_step.v
 rtl/hce_noise_mrg_step.v
 rtl/hce_noise_restart.v
+rtl/hce_noise_product.v
 rtl/hce_noise_gauss.v
 rtl/hce_noise_scale.v
 rtl/hce_noise.v

@@ -21,12 +21,16 @@ module hce_farrow_horner (
   localparam B_WIDTH     = FARROW_B_WIDTH;
   localparam H_WIDTH     = FARROW_H_WIDTH;
   localparam U_WIDTH     = FARROW_FRAC_WIDTH;
-  localparam LOW_WIDTH   = U_WIDTH / 2;
-  localparam HIGH_WIDTH  = U_WIDTH - LOW_WIDTH;
-  localparam PART_WIDTH  = H_WIDTH + HIGH_WIDTH;
-  localparam TOP_WIDTH   = PART_WIDTH - LOW_WIDTH - HIGH_WIDTH;
-  localparam CARRY_WIDTH = 2;
-  localparam [HIGH_WIDTH+CARRY_WIDTH-1:0] ROUND = 1 << (HIGH_WIDTH - 1);
+  localparam ROW_WIDTH   = H_WIDTH + U_WIDTH;
+  localparam ROWS        = 2;
+  localparam [ROW_WIDTH-1:0] ONE = 1;
+  // verilog_format: on
+
+  // Rounding 2^15 and the complement's 2^15, less the inverted sign bits
+  // 2^17 to 2^31 and 2^33, modulo 2^34
+  // verilog_format: off
+  localparam [ROW_WIDTH-1:0] OFFSET = (ONE << U_WIDTH) + (ONE << (H_WIDTH - 1)) -
+                                      (ONE << (ROW_WIDTH - 2)) - (ONE << (ROW_WIDTH - 1));
   // verilog_format: on
 
   // ==========================================================================
@@ -45,63 +49,72 @@ module hce_farrow_horner (
     end
   endfunction
 
-  function [H_WIDTH-1:0] widen_top;
-    input [TOP_WIDTH-1:0] value;
-    begin
-      widen_top = {H_WIDTH{value[TOP_WIDTH-1]}};
-      widen_top[TOP_WIDTH-1:0] = value;
-    end
-  endfunction
-
   // ==========================================================================
   // Steps of two clocks, h = rnd(h * u, 16) + b(m) for m = M - 1 down to 0
   // ==========================================================================
-  // The product h * u is taken as two narrow parts split at fraction bit 8,
-  // P = h * u[15:8] and L = h * u[7:0]. Then
-  // rnd(h * u, 16) = P[25:8] + L[25:16] + floor((P[7:0] + L[15:8] + 2^7) / 2^8),
-  // because the low 8 bits of L never carry into bit 16. The first clock
-  // registers the two upper fields and the 2-bit carry of the low ones, which
-  // settle early, and the second adds them to b(m).
+  // Partial product j is h * u[j] shifted by j, with its sign bit inverted so
+  // that it needs no sign extension. The top one, of weight -2^15, is added
+  // as its complement plus one. These offsets and the rounding constant
+  // 2^15 are one more row. The first clock reduces the rows to two in
+  // carry-save form, and the second adds them with b(m) at bit 16 and keeps
+  // the upper 18 bits.
   wire [(FARROW_ORDER+1)*H_WIDTH-1:0] h;
 
   assign h[H_WIDTH-1:0] = widen_b(b_s4[FARROW_ORDER*B_WIDTH+:B_WIDTH]);
 
   genvar step;
+  genvar position;
   generate
     for (step = 0; step < FARROW_ORDER; step = step + 1) begin : g_step
       localparam TERM = FARROW_ORDER - 1 - step;
 
-      // Partial products and the carry of their low fields
-      wire signed [H_WIDTH-1:0] h_in = h[step*H_WIDTH+:H_WIDTH];
+      wire [H_WIDTH-1:0] h_in = h[step*H_WIDTH+:H_WIDTH];
       wire [U_WIDTH-1:0] u = u_steps[step*U_WIDTH+:U_WIDTH];
-      wire signed [HIGH_WIDTH-1:0] u_high = u[U_WIDTH-1:LOW_WIDTH];
-      wire signed [LOW_WIDTH:0] u_low = {1'b0, u[LOW_WIDTH-1:0]};
-      wire signed [PART_WIDTH-1:0] part_high = h_in * u_high;
-      wire signed [PART_WIDTH-1:0] part_low = h_in * u_low;
-      wire [H_WIDTH-1:0] high_top = part_high[PART_WIDTH-1:HIGH_WIDTH];
-      wire [HIGH_WIDTH-1:0] high_bottom = part_high[HIGH_WIDTH-1:0];
-      wire [TOP_WIDTH-1:0] low_top = part_low[PART_WIDTH-1:PART_WIDTH-TOP_WIDTH];
-      wire [HIGH_WIDTH-1:0] low_middle = part_low[LOW_WIDTH+HIGH_WIDTH-1:LOW_WIDTH];
-      wire [LOW_WIDTH-1:0] low_unused = part_low[LOW_WIDTH-1:0];
-      wire [HIGH_WIDTH+CARRY_WIDTH-1:0] carry_sum =
-          {{CARRY_WIDTH{1'b0}}, high_bottom} + {{CARRY_WIDTH{1'b0}}, low_middle} + ROUND;
-      wire [CARRY_WIDTH-1:0] carry;
-      wire [HIGH_WIDTH-1:0] carry_unused;
-      reg [H_WIDTH-1:0] high_q;
-      reg [TOP_WIDTH-1:0] low_q;
-      reg [CARRY_WIDTH-1:0] carry_q;
+      wire [(U_WIDTH+1)*ROW_WIDTH-1:0] products;
+      wire [ROWS*ROW_WIDTH-1:0] rows;
+      reg [ROW_WIDTH-1:0] sum_q;
+      reg [ROW_WIDTH-1:0] carry_q;
 
-      assign {carry, carry_unused} = carry_sum;
+      // Partial products
+      for (position = 0; position < U_WIDTH - 1; position = position + 1) begin : g_part
+        wire [  H_WIDTH-1:0] gated = h_in & {H_WIDTH{u[position]}};
+        wire [  H_WIDTH-1:0] field = {~gated[H_WIDTH-1], gated[H_WIDTH-2:0]};
+        wire [ROW_WIDTH-1:0] wide = {{U_WIDTH{1'b0}}, field};
 
-      always @(posedge clk) begin
-        high_q  <= high_top;
-        low_q   <= low_top;
-        carry_q <= carry;
+        assign products[position*ROW_WIDTH+:ROW_WIDTH] = wide << position;
       end
 
-      // Sum with the next subfilter output
+      wire [H_WIDTH-1:0] sign_gated = h_in & {H_WIDTH{u[U_WIDTH-1]}};
+      wire [H_WIDTH:0] sign_field = {sign_gated[H_WIDTH-1], ~sign_gated};
+      wire [ROW_WIDTH-1:0] sign_wide = {{(U_WIDTH - 1) {1'b0}}, sign_field};
+
+      assign products[(U_WIDTH-1)*ROW_WIDTH+:ROW_WIDTH] = sign_wide << (U_WIDTH - 1);
+      assign products[U_WIDTH*ROW_WIDTH+:ROW_WIDTH] = OFFSET;
+
+      // First clock: carry-save rows
+      hce_csa #(
+          .WIDTH     (ROW_WIDTH),
+          .INPUTS    (U_WIDTH + 1),
+          .OUTPUTS   (ROWS),
+          .END_AROUND(0)
+      ) u_products (
+          .terms(products),
+          .sums (rows)
+      );
+
+      always @(posedge clk) begin
+        sum_q   <= rows[0+:ROW_WIDTH];
+        carry_q <= rows[ROW_WIDTH+:ROW_WIDTH];
+      end
+
+      // Second clock: sum with the next subfilter output
       wire [B_WIDTH-1:0] b_late;
-      reg  [H_WIDTH-1:0] h_q;
+      wire [ROW_WIDTH-1:0] b_row;
+      wire [ROWS*ROW_WIDTH-1:0] step_rows;
+      wire [ROW_WIDTH-1:0] total;
+      wire [U_WIDTH-1:0] total_unused;
+      wire [H_WIDTH-1:0] total_high;
+      reg [H_WIDTH-1:0] h_q;
 
       hce_farrow_delay #(
           .WIDTH(B_WIDTH),
@@ -112,10 +125,22 @@ module hce_farrow_horner (
           .data_out(b_late)
       );
 
-      always @(posedge clk) begin
-        h_q <= high_q + widen_top(low_q) + {{(H_WIDTH - CARRY_WIDTH) {1'b0}}, carry_q} +
-            widen_b(b_late);
-      end
+      assign b_row = {widen_b(b_late), {U_WIDTH{1'b0}}};
+
+      hce_csa #(
+          .WIDTH     (ROW_WIDTH),
+          .INPUTS    (ROWS + 1),
+          .OUTPUTS   (ROWS),
+          .END_AROUND(0)
+      ) u_step (
+          .terms({b_row, carry_q, sum_q}),
+          .sums (step_rows)
+      );
+
+      assign total = step_rows[0+:ROW_WIDTH] + step_rows[ROW_WIDTH+:ROW_WIDTH];
+      assign {total_high, total_unused} = total;
+
+      always @(posedge clk) h_q <= total_high;
 
       assign h[(step+1)*H_WIDTH+:H_WIDTH] = h_q;
     end

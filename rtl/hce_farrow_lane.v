@@ -59,9 +59,8 @@ module hce_farrow_lane #(
   // ==========================================================================
   // u = mu - 32768 as a signed value is mu with its top bit inverted. The
   // chain register at each Horner step drives the I and Q products of input
-  // 0, and every further input takes its own copy there. Without the copies
-  // the sign bit of u drives the Booth select of four products and misses
-  // the clock. Synthesis merges the copies of the bits that do not need one.
+  // 0, and every further input takes its own copy there, because each bit of
+  // u gates a whole row of partial products in every multiply it serves.
   reg     [     U_WIDTH-1:0] u_q     [1:STAGE_Y-2];
   wire    [INPUTS*U_BUS-1:0] u_steps;
   integer                    stage;

@@ -25,7 +25,7 @@ module hce_noise #(
   localparam TAPS        = HCE_NOISE_MRG_TAPS;
   localparam G_WIDTH     = HCE_NOISE_G_WIDTH;
   localparam LEVEL_WIDTH = 20;
-  localparam MASK_DEPTH  = 12;   // ring to stage 4 of hce_noise_scale
+  localparam MASK_DEPTH  = 13;   // ring to stage 4 of hce_noise_scale
   localparam [63:0] LCG_ADD      = (OUTPUT_INDEX == 0) ? HCE_NOISE_LCG_ADD_0 : HCE_NOISE_LCG_ADD_1;
   localparam [63:0] LCG_LEAP_ADD = (OUTPUT_INDEX == 0) ? HCE_NOISE_LCG_LEAP_ADD_0 :
                                                          HCE_NOISE_LCG_LEAP_ADD_1;
@@ -77,13 +77,24 @@ module hce_noise #(
   // ==========================================================================
   // Start mask
   // ==========================================================================
-  // Each scale lane registers its own copy of the level, to avoid one level
-  // register driving all sixteen lanes.
   reg [MASK_DEPTH-1:0] valid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_q <= {MASK_DEPTH{1'b0}};
     else valid_q <= {valid_q[MASK_DEPTH-2:0], seq_valid};
+  end
+
+  // ==========================================================================
+  // Level delay
+  // ==========================================================================
+  // The level waits one clock here, because the combiner takes the noise one
+  // clock after the transform's extra stage and a write must still reach the
+  // same DAC word. Each scale lane then registers its own copy.
+  reg [LEVEL_WIDTH-1:0] level_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) level_q <= {LEVEL_WIDTH{1'b0}};
+    else level_q <= regs_noise_level;
   end
 
   // ==========================================================================
@@ -150,7 +161,7 @@ module hce_noise #(
           .magnitude(magnitude),
           .sign     (sign),
           .valid    (valid_q[MASK_DEPTH-1]),
-          .level    (regs_noise_level),
+          .level    (level_q),
           .noise    (noise[lane*HCE_NOISE_WIDTH+:HCE_NOISE_WIDTH])
       );
     end

@@ -24,13 +24,13 @@ module hce_noise_gauss (
   localparam C1_WIDTH    = HCE_NOISE_C1_WIDTH;
   localparam C2_WIDTH    = HCE_NOISE_C2_WIDTH;
   localparam ENTRY_WIDTH = HCE_NOISE_ENTRY_WIDTH;
-  localparam PART        = TT_WIDTH / 2;
+  localparam TERMS       = 6;
   localparam H_WIDTH     = C2_WIDTH + TT_WIDTH + 1;
   localparam H_KEEP      = H_WIDTH - HCE_NOISE_H_SHIFT;
   localparam Q_WIDTH     = C1_WIDTH + TT_WIDTH + 1;
-  localparam HT_WIDTH    = H_KEEP + TT_WIDTH + 1;
   localparam FLOOR       = HCE_NOISE_Y_SHIFT;
   localparam Y_WIDTH     = C0_WIDTH + 2;
+  localparam BASE_WIDTH  = Y_WIDTH + FLOOR;
   localparam HALF        = 16;
   localparam G_WIDTH     = HCE_NOISE_G_WIDTH;
   // verilog_format: on
@@ -67,25 +67,34 @@ module hce_noise_gauss (
   endfunction
 
   // ==========================================================================
-  // Stage 1: Z = X + Y 2^32
+  // Stage 1: Z = X + Y 2^32, both upper halves
   // ==========================================================================
-  // The 32-bit add is a carry select on two 16-bit halves to fit one clock.
+  // The 32-bit add is a carry select on two 16-bit halves. The choice is
+  // registered and made in stage 2, so that the synthesis cannot merge the
+  // halves back into one carry chain.
   wire [31:0] x_high = lcg[63:32];
   wire [HALF:0] z_low = {1'b0, x_high[HALF-1:0]} + {1'b0, mrg[HALF-1:0]};
   wire [HALF-1:0] z_high_0 = x_high[31:HALF] + {1'b0, mrg[30:HALF]};
   wire [HALF-1:0] z_high_1 = x_high[31:HALF] + {1'b0, mrg[30:HALF]} + 1'b1;
 
-  reg [63:0] z_s1;
+  reg [HALF-1:0] z_high_0_s1;
+  reg [HALF-1:0] z_high_1_s1;
+  reg z_carry_s1;
+  reg [HALF+31:0] z_low_s1;
 
   always @(posedge clk) begin
-    z_s1 <= {z_low[HALF] ? z_high_1 : z_high_0, z_low[HALF-1:0], lcg[31:0]};
+    z_high_0_s1 <= z_high_0;
+    z_high_1_s1 <= z_high_1;
+    z_carry_s1  <= z_low[HALF];
+    z_low_s1    <= {z_low[HALF-1:0], lcg[31:0]};
   end
 
   // ==========================================================================
   // Stage 2: leading zeros of U and the bits below the leading one
   // ==========================================================================
   // Only the segment and position bits are kept, the rest of U is dropped.
-  wire [U_WIDTH-1:0] u = z_s1[U_WIDTH-1:0];
+  wire [63:0] z = {z_carry_s1 ? z_high_1_s1 : z_high_0_s1, z_low_s1};
+  wire [U_WIDTH-1:0] u = z[U_WIDTH-1:0];
   wire [LZ_WIDTH-1:0] zeros = leading_zeros(u);
   /* verilator lint_off UNUSEDSIGNAL */
   wire [U_WIDTH-1:0] aligned = u << zeros;
@@ -100,7 +109,7 @@ module hce_noise_gauss (
     zeros_s2    <= zeros;
     segment_s2  <= aligned[U_WIDTH-2-:SEG_BITS];
     position_s2 <= aligned[U_WIDTH-2-SEG_BITS-:POS_BITS];
-    sign_s2     <= z_s1[63];
+    sign_s2     <= z[63];
   end
 
   // ==========================================================================
@@ -124,112 +133,188 @@ module hce_noise_gauss (
   end
 
   // ==========================================================================
-  // Stage 4: partial products of C2 tt and C1 tt
+  // Stage 4: rows of C2 tt and C1 tt, carry-save reduction to 6
   // ==========================================================================
   // r tt is formed as C1 tt + h tt, so C1 tt is taken beside C2 tt and the
-  // add r = C1 + h is never made. Each product is split at tt bit 8.
-  wire signed [PART:0] tt_low = {1'b0, tt_s3[PART-1:0]};
-  wire signed [PART:0] tt_high = {1'b0, tt_s3[TT_WIDTH-1:PART]};
+  // add r = C1 + h is never made.
+  wire [TERMS*H_WIDTH-1:0] c2_terms;
+  wire [TERMS*Q_WIDTH-1:0] c1_terms;
 
-  reg signed [C2_WIDTH+PART:0] c2_low_s4;
-  reg signed [C2_WIDTH+PART:0] c2_high_s4;
-  reg signed [C1_WIDTH+PART:0] c1_low_s4;
-  reg signed [C1_WIDTH+PART:0] c1_high_s4;
+  hce_noise_product #(
+      .A_WIDTH(C2_WIDTH),
+      .B_WIDTH(TT_WIDTH),
+      .WIDTH  (H_WIDTH),
+      .OUTPUTS(TERMS)
+  ) u_c2_tt (
+      .a   (c2_s3),
+      .b   (tt_s3),
+      .sums(c2_terms)
+  );
+
+  hce_noise_product #(
+      .A_WIDTH(C1_WIDTH),
+      .B_WIDTH(TT_WIDTH),
+      .WIDTH  (Q_WIDTH),
+      .OUTPUTS(TERMS)
+  ) u_c1_tt (
+      .a   (c1_s3),
+      .b   (tt_s3),
+      .sums(c1_terms)
+  );
+
+  reg [TERMS*H_WIDTH-1:0] c2_terms_s4;
+  reg [TERMS*Q_WIDTH-1:0] c1_terms_s4;
   reg [C0_WIDTH-1:0] c0_s4;
   reg [TT_WIDTH-1:0] tt_s4;
   reg sign_s4;
 
   always @(posedge clk) begin
-    c2_low_s4  <= c2_s3 * tt_low;
-    c2_high_s4 <= c2_s3 * tt_high;
-    c1_low_s4  <= c1_s3 * tt_low;
-    c1_high_s4 <= c1_s3 * tt_high;
-    c0_s4      <= c0_s3;
-    tt_s4      <= tt_s3;
-    sign_s4    <= sign_s3;
+    c2_terms_s4 <= c2_terms;
+    c1_terms_s4 <= c1_terms;
+    c0_s4       <= c0_s3;
+    tt_s4       <= tt_s3;
+    sign_s4     <= sign_s3;
   end
 
   // ==========================================================================
-  // Stage 5: h = floor(C2 tt / 2^16) and C1 tt
+  // Stage 5: carry-save reduction of C2 tt and C1 tt to 2
   // ==========================================================================
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [H_WIDTH-1:0] c2_tt = {c2_high_s4, {PART{1'b0}}} + {{PART{c2_low_s4[C2_WIDTH+PART]}}, c2_low_s4};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [Q_WIDTH-1:0] c1_tt = {c1_high_s4, {PART{1'b0}}} + {{PART{c1_low_s4[C1_WIDTH+PART]}}, c1_low_s4};
+  wire [2*H_WIDTH-1:0] c2_pair;
+  wire [2*Q_WIDTH-1:0] c1_pair;
 
-  reg signed [H_KEEP-1:0] h_s5;
-  reg [Q_WIDTH-1:0] c1_tt_s5;
+  hce_csa #(
+      .WIDTH     (H_WIDTH),
+      .INPUTS    (TERMS),
+      .OUTPUTS   (2),
+      .END_AROUND(0)
+  ) u_c2_csa (
+      .terms(c2_terms_s4),
+      .sums (c2_pair)
+  );
+
+  hce_csa #(
+      .WIDTH     (Q_WIDTH),
+      .INPUTS    (TERMS),
+      .OUTPUTS   (2),
+      .END_AROUND(0)
+  ) u_c1_csa (
+      .terms(c1_terms_s4),
+      .sums (c1_pair)
+  );
+
+  reg [2*H_WIDTH-1:0] c2_pair_s5;
+  reg [2*Q_WIDTH-1:0] c1_pair_s5;
   reg [C0_WIDTH-1:0] c0_s5;
   reg [TT_WIDTH-1:0] tt_s5;
   reg sign_s5;
 
   always @(posedge clk) begin
-    h_s5     <= c2_tt[H_WIDTH-1:HCE_NOISE_H_SHIFT];
-    c1_tt_s5 <= c1_tt;
-    c0_s5    <= c0_s4;
-    tt_s5    <= tt_s4;
-    sign_s5  <= sign_s4;
+    c2_pair_s5 <= c2_pair;
+    c1_pair_s5 <= c1_pair;
+    c0_s5      <= c0_s4;
+    tt_s5      <= tt_s4;
+    sign_s5    <= sign_s4;
   end
 
   // ==========================================================================
-  // Stage 6: partial products of h tt, and C0 2^14 + C1 tt
+  // Stage 6: h = floor(C2 tt / 2^16) and C1 tt
   // ==========================================================================
-  // The sum with C0 keeps the bits below 2^14 apart, so its add starts at
-  // bit 14.
-  wire signed [PART:0] tt5_low = {1'b0, tt_s5[PART-1:0]};
-  wire signed [PART:0] tt5_high = {1'b0, tt_s5[TT_WIDTH-1:PART]};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [H_WIDTH-1:0] c2_tt = c2_pair_s5[0+:H_WIDTH] + c2_pair_s5[H_WIDTH+:H_WIDTH];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [Q_WIDTH-1:0] c1_tt = c1_pair_s5[0+:Q_WIDTH] + c1_pair_s5[Q_WIDTH+:Q_WIDTH];
 
-  wire [Y_WIDTH-1:0] base_high = {{(Y_WIDTH - C0_WIDTH) {1'b0}}, c0_s5} +
-      {{(Y_WIDTH - Q_WIDTH + FLOOR) {c1_tt_s5[Q_WIDTH-1]}}, c1_tt_s5[Q_WIDTH-1:FLOOR]};
-
-  reg signed [H_KEEP+PART:0] h_low_s6;
-  reg signed [H_KEEP+PART:0] h_high_s6;
-  reg [Y_WIDTH-1:0] base_high_s6;
-  reg [FLOOR-1:0] base_low_s6;
+  reg [H_KEEP-1:0] h_s6;
+  reg [Q_WIDTH-1:0] c1_tt_s6;
+  reg [C0_WIDTH-1:0] c0_s6;
+  reg [TT_WIDTH-1:0] tt_s6;
   reg sign_s6;
 
   always @(posedge clk) begin
-    h_low_s6     <= h_s5 * tt5_low;
-    h_high_s6    <= h_s5 * tt5_high;
-    base_high_s6 <= base_high;
-    base_low_s6  <= c1_tt_s5[FLOOR-1:0];
-    sign_s6      <= sign_s5;
+    h_s6     <= c2_tt[H_WIDTH-1:HCE_NOISE_H_SHIFT];
+    c1_tt_s6 <= c1_tt;
+    c0_s6    <= c0_s5;
+    tt_s6    <= tt_s5;
+    sign_s6  <= sign_s5;
   end
 
   // ==========================================================================
-  // Stage 7: h tt, and the carry out of the bits below 2^14
+  // Stage 7: rows of h tt reduced to 2, and C0 2^14 + C1 tt from bit 14
   // ==========================================================================
-  wire [HT_WIDTH-1:0] h_tt = {h_high_s6, {PART{1'b0}}} + {{PART{h_low_s6[H_KEEP+PART]}}, h_low_s6};
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [FLOOR:0] below = {1'b0, base_low_s6} + {1'b0, h_tt[FLOOR-1:0]};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // The h tt pair is taken modulo 2^40, the width of C0 2^14 + r tt, so that
+  // its halves can be summed apart.
+  wire [2*BASE_WIDTH-1:0] h_pair;
 
-  reg [HT_WIDTH-FLOOR-1:0] h_tt_high_s7;
-  reg below_carry_s7;
-  reg [Y_WIDTH-1:0] base_high_s7;
+  hce_noise_product #(
+      .A_WIDTH(H_KEEP),
+      .B_WIDTH(TT_WIDTH),
+      .WIDTH  (BASE_WIDTH),
+      .OUTPUTS(2)
+  ) u_h_tt (
+      .a   (h_s6),
+      .b   (tt_s6),
+      .sums(h_pair)
+  );
+
+  wire [Y_WIDTH-1:0] base_high = {{(Y_WIDTH - C0_WIDTH) {1'b0}}, c0_s6} +
+      {{(Y_WIDTH - Q_WIDTH + FLOOR) {c1_tt_s6[Q_WIDTH-1]}}, c1_tt_s6[Q_WIDTH-1:FLOOR]};
+
+  reg [2*BASE_WIDTH-1:0] h_pair_s7;
+  reg [BASE_WIDTH-1:0] base_s7;
   reg sign_s7;
 
   always @(posedge clk) begin
-    h_tt_high_s7   <= h_tt[HT_WIDTH-1:FLOOR];
-    below_carry_s7 <= below[FLOOR];
-    base_high_s7   <= base_high_s6;
-    sign_s7        <= sign_s6;
+    h_pair_s7 <= h_pair;
+    base_s7   <= {base_high, c1_tt_s6[FLOOR-1:0]};
+    sign_s7   <= sign_s6;
   end
 
   // ==========================================================================
-  // Stage 8: y = C0 + floor(r tt / 2^14) and G = y / 2^4
+  // Stage 8: carry-save sum of h tt and the base, carry out of the bits
+  // below 2^14
+  // ==========================================================================
+  wire [2*BASE_WIDTH-1:0] total_pair;
+
+  hce_csa #(
+      .WIDTH     (BASE_WIDTH),
+      .INPUTS    (3),
+      .OUTPUTS   (2),
+      .END_AROUND(0)
+  ) u_total_csa (
+      .terms({base_s7, h_pair_s7}),
+      .sums (total_pair)
+  );
+
+  wire [BASE_WIDTH-1:0] total_first = total_pair[0+:BASE_WIDTH];
+  wire [BASE_WIDTH-1:0] total_second = total_pair[BASE_WIDTH+:BASE_WIDTH];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FLOOR:0] below = {1'b0, total_first[FLOOR-1:0]} + {1'b0, total_second[FLOOR-1:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [Y_WIDTH-1:0] first_s8;
+  reg [Y_WIDTH-1:0] second_s8;
+  reg below_carry_s8;
+  reg sign_s8;
+
+  always @(posedge clk) begin
+    first_s8       <= total_first[BASE_WIDTH-1:FLOOR];
+    second_s8      <= total_second[BASE_WIDTH-1:FLOOR];
+    below_carry_s8 <= below[FLOOR];
+    sign_s8        <= sign_s7;
+  end
+
+  // ==========================================================================
+  // Stage 9: y = C0 + floor(r tt / 2^14) and G = y / 2^4
   // ==========================================================================
   // The generator checks that y lies in 0 to 2^24 - 1, so the top bits of
   // the sum and the bits below the G point are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [Y_WIDTH-1:0] y = base_high_s7 +
-      {{(Y_WIDTH - HT_WIDTH + FLOOR) {h_tt_high_s7[HT_WIDTH-FLOOR-1]}}, h_tt_high_s7} +
-      {{(Y_WIDTH - 1) {1'b0}}, below_carry_s7};
+  wire [Y_WIDTH-1:0] y = first_s8 + second_s8 + {{(Y_WIDTH - 1) {1'b0}}, below_carry_s8};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     magnitude <= y[HCE_NOISE_G_SHIFT+:G_WIDTH];
-    sign      <= sign_s7;
+    sign      <= sign_s8;
   end
 
 endmodule

@@ -29,7 +29,7 @@ module hce_tap_accum #(
 
   localparam DW = HCE_DELAY_WIDTH;
   localparam STEP_WIDTH = HCE_RATE_WIDTH + HCE_LANE_BITS;
-  localparam LEAD_WIDTH = STEP_WIDTH + 1;
+  localparam SW = HCE_RATE_WIDTH + 4;
   localparam FRAC_DROP = HCE_DELAY_FRAC - HCE_MU_WIDTH;
   localparam POS_WIDTH = DW - FRAC_DROP;
   localparam OW = OUTPUTS * HCE_OFFSET_WIDTH;
@@ -76,10 +76,17 @@ module hce_tap_accum #(
     end
   endfunction
 
-  function [LEAD_WIDTH-1:0] widen;
+  function [SW-1:0] times8;
+    input [HCE_RATE_WIDTH-1:0] rate;
+    begin
+      times8 = {rate[HCE_RATE_WIDTH-1], rate, 3'b000};
+    end
+  endfunction
+
+  function [SW-1:0] widen;
     input [STEP_WIDTH-1:0] step;
     begin
-      widen = {step[STEP_WIDTH-1], step};
+      widen = {{(SW - STEP_WIDTH) {step[STEP_WIDTH-1]}}, step};
     end
   endfunction
 
@@ -89,15 +96,18 @@ module hce_tap_accum #(
   reg  [            DW-1:0] delay_q;
   reg  [HCE_RATE_WIDTH-1:0] rate_q;
   reg  [    STEP_WIDTH-1:0] rate3_q;
-  reg  [    LEAD_WIDTH-1:0] rate5_q;
-  reg  [    LEAD_WIDTH-1:0] rate6_q;
-  reg  [    LEAD_WIDTH-1:0] rate7_q;
+  reg  [            SW-1:0] rate5_q;
+  reg  [            SW-1:0] rate6_q;
+  reg  [            SW-1:0] rate7_q;
+  reg  [            SW-1:0] rate9_q;
+  reg  [            SW-1:0] rate10_q;
+  reg  [            SW-1:0] rate11_q;
   reg  [            OW-1:0] offset_q;
   reg                       lanes_valid_q;
 
   wire [    STEP_WIDTH-1:0] rate_x1 = times1(rate_q);
-  wire [    STEP_WIDTH-1:0] rate_x2 = times2(rate_q);
   wire [    STEP_WIDTH-1:0] rate_x4 = times4(rate_q);
+  wire [            SW-1:0] rate_x8 = times8(rate_q);
 
   // ==========================================================================
   // Pending record, captured while it is valid
@@ -140,58 +150,122 @@ module hce_tap_accum #(
   wire [STEP_WIDTH-1:0] next_x1 = times1(next_rate_q);
   wire [STEP_WIDTH-1:0] next_x2 = times2(next_rate_q);
   wire [STEP_WIDTH-1:0] next_x4 = times4(next_rate_q);
+  wire [        SW-1:0] next_x8 = times8(next_rate_q);
 
   // ==========================================================================
   // Steps over a commit clock
   // ==========================================================================
-  // The lane j of a commit and a lane k from j onwards are j * R + (k - j) * R'
-  // from lane 0 of the clock. A commit clock advances by j * R + (4 - j) * R'.
-  // Every step sum takes two clocks, the low half and its carry first, so
-  // that no stage holds a whole carry chain. The operands hold still while
-  // the record is pending.
-  localparam SUMS = 9;
-  localparam LW = LEAD_WIDTH;
+  // The loop and the lane sums advance from A(c - 1), so a commit at lane j
+  // adds V(j) = (4 + j) R + (4 - j) R' and the clock after it P(j) = j R +
+  // (8 - j) R'. Lane k of a commit clock adds 4 R + j R + (k - j) R', and
+  // lane k of the clock after it Z(j, k) = j R + (4 - j + k) R'. Every step
+  // sum takes two clocks, the low half and its carry first, and none is more
+  // than two sums deep. The operands hold still while the record is pending.
+  localparam SUMS = 34;
 
-  wire [      SUMS*LW-1:0] sum_a;
-  wire [      SUMS*LW-1:0] sum_b;
-  wire  [      SUMS*LW-1:0] sum_q;
+  wire [SUMS*SW-1:0] sum_a;
+  wire [SUMS*SW-1:0] sum_b;
+  wire [SUMS*SW-1:0] sum_q;
 
-  wire [   STEP_WIDTH-1:0] next_rate3_q;
-  wire [           LW-1:0] next_rate5_q;
-  wire [           LW-1:0] next_rate6_q;
-  wire [           LW-1:0] next_rate7_q;
-  wire [   STEP_WIDTH-1:0] step_1_1_q;
-  wire [   STEP_WIDTH-1:0] step_1_2_q;
-  wire [   STEP_WIDTH-1:0] step_2_1_q;
-  wire [   STEP_WIDTH-1:0] commit_step1_q;
-  wire [   STEP_WIDTH-1:0] commit_step3_q;
+  wire [SW-1:0] next_rate3_q;
+  wire [SW-1:0] next_rate5_q;
+  wire [SW-1:0] next_rate6_q;
+  wire [SW-1:0] next_rate7_q;
+  wire [SW-1:0] next_rate9_q;
+  wire [SW-1:0] next_rate10_q;
+  wire [SW-1:0] next_rate11_q;
+  wire [SW-1:0] step_1_1_q;
+  wire [SW-1:0] step_1_3_q;
+  wire [SW-1:0] step_3_1_q;
+  wire [4*SW-1:0] commit_steps;
+  wire [4*SW-1:0] after_steps;
+  wire [HCE_LANES*4*SW-1:0] after_lane_steps;
+  wire [6*SW-1:0] new_lane_steps;
 
+  wire [SW-1:0] rate_wide1 = widen(rate_x1);
+  wire [SW-1:0] rate_wide3 = widen(rate3_q);
+  wire [SW-1:0] rate_wide4 = widen(rate_x4);
+  wire [SW-1:0] next_wide1 = widen(next_x1);
+  wire [SW-1:0] next_wide2 = widen(next_x2);
+  wire [SW-1:0] next_wide4 = widen(next_x4);
+
+  // 7 R' is 8 R' + 1 - (R' + 1), the low bit of 8 R' being free
   assign sum_a = {
-    widen(rate3_q),
-    widen(rate_x1),
-    widen(rate_x2),
-    widen(rate_x1),
-    widen(rate_x1),
-    widen(next_x4),
-    widen(next_x4),
-    widen(next_x4),
-    widen(next_x1)
+    rate7_q,
+    rate7_q,
+    rate7_q,
+    rate6_q,
+    rate6_q,
+    rate6_q,
+    rate5_q,
+    rate5_q,
+    rate5_q,
+    rate_wide4,
+    rate_wide4,
+    rate_wide4,
+    rate6_q,
+    rate5_q,
+    rate5_q,
+    rate_wide4,
+    rate_wide4,
+    rate_wide4,
+    next_x8,
+    next_x8,
+    next_x8,
+    step_3_1_q,
+    step_1_1_q,
+    rate7_q,
+    rate6_q,
+    rate5_q,
+    rate_wide4,
+    rate_wide3,
+    rate_wide1,
+    rate_wide1,
+    next_x8 | {{(SW - 1) {1'b0}}, 1'b1},
+    next_wide4,
+    next_wide4,
+    next_wide1
   };
 
   assign sum_b = {
-    widen(next_x1),
-    widen(next_rate3_q),
-    widen(next_x1),
-    widen(next_x2),
-    widen(next_x1),
-    widen(next_rate3_q),
-    widen(next_x2),
-    widen(next_x1),
-    widen(next_x2)
+    next_wide4,
+    next_rate3_q,
+    next_wide2,
+    next_rate5_q,
+    next_wide4,
+    next_rate3_q,
+    next_rate6_q,
+    next_rate5_q,
+    next_wide4,
+    next_rate7_q,
+    next_rate6_q,
+    next_rate5_q,
+    next_wide1,
+    next_wide2,
+    next_wide1,
+    next_rate3_q,
+    next_wide2,
+    next_wide1,
+    next_rate3_q,
+    next_wide2,
+    next_wide1,
+    next_wide4,
+    next_rate6_q,
+    next_wide1,
+    next_wide2,
+    next_rate3_q,
+    next_wide4,
+    next_wide1,
+    next_rate3_q,
+    next_wide1,
+    ~next_wide1,
+    next_wide2,
+    next_wide1,
+    next_wide2
   };
 
   hce_tap_split_add #(
-      .WIDTH(LW),
+      .WIDTH(SW),
       .COUNT(SUMS)
   ) u_sums (
       .clk      (clk),
@@ -200,29 +274,51 @@ module hce_tap_accum #(
       .add_sum_q(sum_q)
   );
 
-  // 3 R' settles first and feeds 7 R' and R + 3 R'
-  assign next_rate3_q = sum_q[0*LW+:STEP_WIDTH];
-  assign next_rate5_q = sum_q[1*LW+:LW];
-  assign next_rate6_q = sum_q[2*LW+:LW];
-  assign next_rate7_q = sum_q[3*LW+:LW];
-  assign step_1_1_q = sum_q[4*LW+:STEP_WIDTH];
-  assign step_1_2_q = sum_q[5*LW+:STEP_WIDTH];
-  assign step_2_1_q = sum_q[6*LW+:STEP_WIDTH];
-  assign commit_step1_q = sum_q[7*LW+:STEP_WIDTH];
-  assign commit_step3_q = sum_q[8*LW+:STEP_WIDTH];
+  assign next_rate3_q = sum_q[0*SW+:SW];
+  assign next_rate5_q = sum_q[1*SW+:SW];
+  assign next_rate6_q = sum_q[2*SW+:SW];
+  assign next_rate7_q = sum_q[3*SW+:SW];
+  assign step_1_1_q = sum_q[4*SW+:SW];
+  assign step_1_3_q = sum_q[5*SW+:SW];
+  assign step_3_1_q = sum_q[6*SW+:SW];
+  assign next_rate9_q = sum_q[13*SW+:SW];
+  assign next_rate10_q = sum_q[14*SW+:SW];
+  assign next_rate11_q = sum_q[15*SW+:SW];
 
-  // The top bit of a sum that fits a step is a copy
-  wire unused_step_tops = &{
-    1'b0,
-    sum_q[0*LW+STEP_WIDTH],
-    sum_q[4*LW+STEP_WIDTH],
-    sum_q[5*LW+STEP_WIDTH],
-    sum_q[6*LW+STEP_WIDTH],
-    sum_q[7*LW+STEP_WIDTH],
-    sum_q[8*LW+STEP_WIDTH]
+  wire [SW-1:0] step_2_6 = {step_1_3_q[SW-2:0], 1'b0};
+  wire unused_step_top = step_1_3_q[SW-1];
+
+  // V(0) to V(3), then P(0) to P(3)
+  assign commit_steps = {sum_q[10*SW+:SW], sum_q[9*SW+:SW], sum_q[8*SW+:SW], sum_q[7*SW+:SW]};
+  assign after_steps = {sum_q[12*SW+:SW], step_2_6, sum_q[11*SW+:SW], next_x8};
+
+  // W(j, k) = 4 R + Z(j, k) for k = 0 to 3, each for j = 0 to 3
+  assign after_lane_steps = {
+    sum_q[33*SW+:SW],
+    sum_q[30*SW+:SW],
+    sum_q[27*SW+:SW],
+    sum_q[24*SW+:SW],
+    sum_q[32*SW+:SW],
+    sum_q[29*SW+:SW],
+    sum_q[26*SW+:SW],
+    sum_q[23*SW+:SW],
+    sum_q[31*SW+:SW],
+    sum_q[28*SW+:SW],
+    sum_q[25*SW+:SW],
+    sum_q[22*SW+:SW],
+    commit_steps
   };
 
-  wire [STEP_WIDTH-1:0] commit_step2 = {step_1_1_q[STEP_WIDTH-2:0], 1'b0};
+  // 4 R + j R + (k - j) R' for the pairs (0, 1) (0, 2) (0, 3) (1, 2) (1, 3)
+  // (2, 3)
+  assign new_lane_steps = {
+    sum_q[21*SW+:SW],
+    sum_q[20*SW+:SW],
+    sum_q[19*SW+:SW],
+    sum_q[18*SW+:SW],
+    sum_q[17*SW+:SW],
+    sum_q[16*SW+:SW]
+  };
 
   // ==========================================================================
   // Values that do not depend on the accumulator
@@ -230,15 +326,24 @@ module hce_tap_accum #(
   // A load restarts from the loaded delay D, and a base A + j * R that clamps
   // restarts from the bound it hit. Only a positive rate reaches the top and
   // only a negative one the bottom. Both are summed as D + d * R' for d = 1
-  // to 4 over three clocks, the low and middle parts of the step first, and
+  // to 8 over three clocks, the low and middle parts of the step first, and
   // saturated in the third.
-  localparam ALT_COUNT = HCE_LANES + 1;
-  localparam SPLIT = STEP_WIDTH / 2;
-  localparam MID = STEP_WIDTH - SPLIT;
-  localparam HW = DW - STEP_WIDTH;
+  localparam ALT_COUNT = 2 * HCE_LANES + 1;
+  localparam SPLIT = SW / 2;
+  localparam MID = SW - SPLIT;
+  localparam HW = DW - SW;
 
   wire [DW-1:0] restart_base = rate_q[HCE_RATE_WIDTH-1] ? {DW{1'b0}} : DELAY_MAX;
-  wire [HCE_LANES*STEP_WIDTH-1:0] alt_steps = {next_x4, next_rate3_q, next_x2, next_x1};
+  wire [(ALT_COUNT-1)*SW-1:0] alt_steps = {
+    next_x8,
+    next_rate7_q,
+    next_rate6_q,
+    next_rate5_q,
+    widen(next_x4),
+    next_rate3_q,
+    widen(next_x2),
+    widen(next_x1)
+  };
 
   reg [ALT_COUNT*DW-1:0] load_sum_q;
   reg [ALT_COUNT-1:0] load_out_q;
@@ -259,17 +364,36 @@ module hce_tap_accum #(
     restart_out_q[0]     <= 1'b0;
   end
 
+  // High part of each base, with its carried values, shared by every d
+  reg [2*HW-1:0] alt_high_q;
+  reg [2*HW-1:0] alt_high_inc_q;
+  reg [2*HW-1:0] alt_high_dec_q;
+  reg [1:0] alt_high_ones_q;
+  reg [1:0] alt_high_zero_q;
+
   genvar d;
   genvar w;
   generate
+    for (w = 0; w < 2; w = w + 1) begin : g_alt_high
+      wire [HW-1:0] high = (w == 1) ? restart_base[DW-1:SW] : load_value_q[DW-1:SW];
+
+      always @(posedge clk) begin
+        alt_high_q[w*HW+:HW]     <= high;
+        alt_high_inc_q[w*HW+:HW] <= high + 1'b1;
+        alt_high_dec_q[w*HW+:HW] <= high - 1'b1;
+        alt_high_ones_q[w]       <= &high;
+        alt_high_zero_q[w]       <= ~(|high);
+      end
+    end
+
     for (d = 1; d < ALT_COUNT; d = d + 1) begin : g_alt_sum
-      wire [STEP_WIDTH-1:0] step = alt_steps[(d-1)*STEP_WIDTH+:STEP_WIDTH];
-      wire negative = step[STEP_WIDTH-1];
+      wire [SW-1:0] step = alt_steps[(d-1)*SW+:SW];
+      wire negative = step[SW-1];
 
       // w = 0 sums from the loaded delay, w = 1 from the restart bound
       for (w = 0; w < 2; w = w + 1) begin : g_base
         wire [DW-1:0] base = (w == 1) ? restart_base : load_value_q;
-        wire [HW-1:0] high = base[DW-1:STEP_WIDTH];
+        wire unused_base_high = &{1'b0, base[DW-1:SW]};
         reg [SPLIT:0] low_q;
         reg [SPLIT-1:0] low_s2_q;
         reg [MID:0] mid_q;
@@ -277,15 +401,16 @@ module hce_tap_accum #(
         always @(posedge clk) begin
           low_q <= {1'b0, base[SPLIT-1:0]} + {1'b0, step[SPLIT-1:0]};
           low_s2_q <= low_q[SPLIT-1:0];
-          mid_q <= {1'b0, base[STEP_WIDTH-1:SPLIT]} + {1'b0, step[STEP_WIDTH-1:SPLIT]}
+          mid_q <= {1'b0, base[SW-1:SPLIT]} + {1'b0, step[SW-1:SPLIT]}
               + {{MID{1'b0}}, low_q[SPLIT]};
         end
 
         wire up = mid_q[MID] & ~negative;
         wire down = ~mid_q[MID] & negative;
-        wire over = up & (&high);
-        wire under = down & ~(|high);
-        wire [HW-1:0] high_sum = up ? high + 1'b1 : (down ? high - 1'b1 : high);
+        wire over = up & alt_high_ones_q[w];
+        wire under = down & alt_high_zero_q[w];
+        wire [HW-1:0] high_sum = up ? alt_high_inc_q[w*HW+:HW] :
+            (down ? alt_high_dec_q[w*HW+:HW] : alt_high_q[w*HW+:HW]);
         wire [DW-1:0] sum = over ? DELAY_MAX :
             (under ? {DW{1'b0}} : {high_sum, mid_q[MID-1:0], low_s2_q});
 
@@ -312,99 +437,189 @@ module hce_tap_accum #(
     end
   endgenerate
 
-  // A lane is at most three samples past the commit, and the loop at least one
-  wire unused_alt_flags = &{1'b0, alt_out_q[HCE_LANES], loop_out_q[0]};
+  // A lane is at most three samples past the commit, the loop at least one
+  // and the clock after the commit at least five
+  wire unused_alt_flags = &{
+    1'b0, loop_out_q[0], loop_out_q[ALT_COUNT-1:HCE_LANES+1]
+  };
+
+  // ==========================================================================
+  // Two-clock sums of the accumulator
+  // ==========================================================================
+  // A(c + 1) is summed from A(c - 1): the low part and its carry in clock
+  // c - 1, the high part with the clamp in clock c. Between commits this is
+  // A(c - 1) + 8 R, which clamps exactly where two steps of 4 R do, because
+  // both steps move the same way. The same sums from A(c - 2) predict
+  // whether A(c) + j * R clamps. Commits are at least 16 clocks apart, so
+  // the rate cannot change between the two clocks of a sum.
+  localparam LOOP_SUMS = 3 * HCE_LANES;
+  localparam PAIR_COUNT = 10;
+  localparam FAR_COUNT = LOOP_SUMS + PAIR_COUNT;
+  localparam LOW = 24;
+  localparam STEP_HIGH = SW - LOW;
+  localparam UPPER_LSB = LOW + STEP_HIGH;
+  localparam UPPER = DW - UPPER_LSB;
+
+  // Lane sum pairs (j, k) in the order (0, 0) (0, 1) (0, 2) (0, 3) (1, 1)
+  // (1, 2) (1, 3) (2, 2) (2, 3) (3, 3). The pairs (k, k) are also the old
+  // lanes.
+  function integer pair_index;
+    input integer first;
+    input integer column;
+    begin
+      pair_index = first * HCE_LANES - (first * (first - 1)) / 2 + column - first;
+    end
+  endfunction
+
+  // The old lanes add (4 + k) R
+  genvar j;
+  wire [HCE_LANES*SW-1:0] old_steps = {rate7_q, rate6_q, rate5_q, rate_wide4};
+
+  wire [PAIR_COUNT*SW-1:0] pair_steps = {
+    old_steps[3*SW+:SW],
+    new_lane_steps[5*SW+:SW],
+    old_steps[2*SW+:SW],
+    new_lane_steps[4*SW+:SW],
+    new_lane_steps[3*SW+:SW],
+    old_steps[1*SW+:SW],
+    new_lane_steps[2*SW+:SW],
+    new_lane_steps[1*SW+:SW],
+    new_lane_steps[0*SW+:SW],
+    old_steps[0*SW+:SW]
+  };
+
+  // Run, V(0) to V(3), P(0) to P(3), 9 R, 10 R and 11 R, then the pairs
+  wire [FAR_COUNT*SW-1:0] far_steps = {
+    pair_steps, rate11_q, rate10_q, rate9_q, after_steps, commit_steps, rate_x8
+  };
+  wire [FAR_COUNT*DW-1:0] far_sum;
+  wire [FAR_COUNT-1:0] far_out;
+
+  // Shared high part of A(c - 1), with the upper bits already stepped by one
+  // either way, so that the second clock adds only the step width
+  reg [STEP_HIGH-1:0] far_middle_q;
+  reg [UPPER-1:0] far_upper_q;
+  reg [UPPER-1:0] far_upper_inc_q;
+  reg [UPPER-1:0] far_upper_dec_q;
+  reg far_upper_ones_q;
+  reg far_upper_zero_q;
+
+  wire [UPPER-1:0] upper = delay_q[DW-1:UPPER_LSB];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_middle_q     <= {STEP_HIGH{1'b0}};
+      far_upper_q      <= {UPPER{1'b0}};
+      far_upper_inc_q  <= {UPPER{1'b0}};
+      far_upper_dec_q  <= {UPPER{1'b0}};
+      far_upper_ones_q <= 1'b0;
+      far_upper_zero_q <= 1'b1;
+    end else begin
+      far_middle_q     <= delay_q[UPPER_LSB-1:LOW];
+      far_upper_q      <= upper;
+      far_upper_inc_q  <= upper + 1'b1;
+      far_upper_dec_q  <= upper - 1'b1;
+      far_upper_ones_q <= &upper;
+      far_upper_zero_q <= ~(|upper);
+    end
+  end
+
+  genvar s;
+  generate
+    for (s = 0; s < FAR_COUNT; s = s + 1) begin : g_far
+      wire [SW-1:0] step = far_steps[s*SW+:SW];
+      reg [LOW:0] low_q;
+      reg [STEP_HIGH-1:0] step_high_q;
+
+      // Reset, so that the first sums after reset hold the accumulator at zero
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          low_q       <= {(LOW + 1) {1'b0}};
+          step_high_q <= {STEP_HIGH{1'b0}};
+        end else begin
+          low_q       <= {1'b0, delay_q[LOW-1:0]} + {1'b0, step[LOW-1:0]};
+          step_high_q <= step[SW-1:LOW];
+        end
+      end
+
+      wire [STEP_HIGH:0] middle = {1'b0, far_middle_q} + {1'b0, step_high_q}
+          + {{STEP_HIGH{1'b0}}, low_q[LOW]};
+      wire negative = step_high_q[STEP_HIGH-1];
+      wire up = middle[STEP_HIGH] & ~negative;
+      wire down = ~middle[STEP_HIGH] & negative;
+      wire over = up & far_upper_ones_q;
+      wire under = down & far_upper_zero_q;
+      wire [UPPER-1:0] upper_sum = up ? far_upper_inc_q : (down ? far_upper_dec_q : far_upper_q);
+
+      assign far_sum[s*DW+:DW] = over ? DELAY_MAX :
+          (under ? {DW{1'b0}} : {upper_sum, middle[STEP_HIGH-1:0], low_q[LOW-1:0]});
+      assign far_out[s] = over | under;
+    end
+  endgenerate
+
+  wire [DW-1:0] run_sum = far_sum[0+:DW];
+  wire run_out = far_out[0];
+
+  // Only the clamp flags of the predictions are used
+  wire unused_lead_sums = &{1'b0, far_sum[LOOP_SUMS*DW-1:(LOOP_SUMS-3)*DW]};
 
   // ==========================================================================
   // Accumulator loop
   // ==========================================================================
-  // Every sum saturates from its own base and step in the same clock. The
-  // commit lane and the commit pulse only select among finished sums, because
-  // they arrive late through a wide fan-out.
-  wire [DW-1:0] run_sum;
-  wire run_over;
-  wire run_under;
-  wire [HCE_LANES*DW-1:0] commit_sums;
-  wire [HCE_LANES-1:0] commit_outs;
-  wire [HCE_LANES*STEP_WIDTH-1:0] commit_steps = {
-    commit_step3_q, commit_step2, commit_step1_q, next_x4
-  };
+  // The commit lane and the commit pulse only select among finished sums,
+  // because they arrive late through a wide fan-out. The clock after a
+  // commit takes P(j) or the precomputed value for 8 - j, chosen at the
+  // commit. A commit at lane 0 also restarts when A(m) itself was clamped,
+  // because V(0) assumes that A(m) = A(m - 1) + 4 R.
+  reg [HCE_LANES-1:0] lead_out_q;
+  reg after_q;
+  reg after_alt_q;
+  reg [HCE_LANES-1:0] after_hot_q;
+  reg [DW-1:0] after_value_q;
+  reg after_value_out_q;
 
-  hce_tap_dsum u_run (
-      .base (delay_q),
-      .step (rate_x4),
-      .sum  (run_sum),
-      .over (run_over),
-      .under(run_under)
-  );
-
-  genvar j;
-  generate
-    for (j = 0; j < HCE_LANES; j = j + 1) begin : g_commit
-      wire over;
-      wire under;
-
-      hce_tap_dsum u_commit (
-          .base (delay_q),
-          .step (commit_steps[j*STEP_WIDTH+:STEP_WIDTH]),
-          .sum  (commit_sums[j*DW+:DW]),
-          .over (over),
-          .under(under)
-      );
-
-      assign commit_outs[j] = over | under;
-    end
-  endgenerate
-
-  // Clamp of A + j * R, predicted a clock ahead as the clamp of the previous
-  // A plus (4 + j) * R. Commits are always more than one clock apart, so the
-  // clock before a commit runs on the same rate.
-  reg [HCE_LANES-1:1] lead_out_q;
-  wire [HCE_LANES-1:1] lead_out_next;
-  wire [(HCE_LANES-1)*LEAD_WIDTH-1:0] lead_steps = {rate7_q, rate6_q, rate5_q};
-
-  generate
-    for (j = 1; j < HCE_LANES; j = j + 1) begin : g_lead
-      wire [DW-1:0] unused_sum;
-      wire over;
-      wire under;
-
-      hce_tap_dsum #(
-          .STEP_WIDTH(LEAD_WIDTH)
-      ) u_lead (
-          .base (delay_q),
-          .step (lead_steps[(j-1)*LEAD_WIDTH+:LEAD_WIDTH]),
-          .sum  (unused_sum),
-          .over (over),
-          .under(under)
-      );
-
-      assign lead_out_next[j] = over | under;
-    end
-  endgenerate
-
-  wire [HCE_LANES-1:0] use_alt = {lead_out_q, 1'b0} | {HCE_LANES{load_delay_q}};
+  wire [HCE_LANES-1:0] use_alt = {lead_out_q[HCE_LANES-1:1], 1'b0} | {HCE_LANES{load_delay_q}};
+  wire [HCE_LANES-1:0] loop_alt = use_alt | {{(HCE_LANES - 1) {1'b0}}, lead_out_q[0]};
   wire [HCE_LANE_BITS-1:0] remain_lanes = -commit_lane;
   wire [HCE_LANE_BITS:0] remain = (commit_lane == 2'd0) ? HCE_LANES : {1'b0, remain_lanes};
+  wire [HCE_LANES*DW-1:0] after_values = alt_q[(HCE_LANES+1)*DW+:HCE_LANES*DW];
+  wire [HCE_LANES-1:0] after_outs = alt_out_q[HCE_LANES+1+:HCE_LANES];
+  wire [HCE_LANE_BITS-1:0] after_index = ~commit_lane;
 
   // One-hot selects, so that a single and-or level follows the sums
   wire [HCE_LANES-1:0] lane_hot = {{(HCE_LANES - 1) {1'b0}}, 1'b1} << commit_lane;
-  wire sel_run = ~commit;
-  wire sel_alt = commit & use_alt[commit_lane];
-  wire [HCE_LANES-1:0] sel_commit = {HCE_LANES{commit}} & lane_hot & ~use_alt;
+  wire sel_run = ~commit & ~after_q;
+  wire sel_alt = commit & loop_alt[commit_lane];
+  wire [HCE_LANES-1:0] sel_commit = {HCE_LANES{commit}} & lane_hot & ~loop_alt;
+  wire sel_after_alt = after_q & after_alt_q;
+  wire [HCE_LANES-1:0] sel_after = {HCE_LANES{after_q & ~after_alt_q}} & after_hot_q;
   wire [DW-1:0] alt_loop = alt_q[remain*DW+:DW];
+
+  // A restart at lane 0 has no clamped base sum
+  wire alt_loop_out = lane_hot[0] ? alt_out_q[HCE_LANES] : loop_out_q[{1'b0, remain}];
 
   reg [DW-1:0] delay_next;
   reg clamp_next;
   integer lane_index;
 
   always @* begin
-    delay_next = ({DW{sel_run}} & run_sum) | ({DW{sel_alt}} & alt_loop);
-    clamp_next = (sel_run & (run_over | run_under)) | (sel_alt & loop_out_q[remain]);
+    delay_next = ({DW{sel_run}} & run_sum) | ({DW{sel_alt}} & alt_loop)
+        | ({DW{sel_after_alt}} & after_value_q);
+    clamp_next = (sel_run & run_out) | (sel_alt & alt_loop_out)
+        | (sel_after_alt & after_value_out_q);
     for (lane_index = 0; lane_index < HCE_LANES; lane_index = lane_index + 1) begin
-      delay_next = delay_next | ({DW{sel_commit[lane_index]}} & commit_sums[lane_index*DW+:DW]);
-      clamp_next = clamp_next | (sel_commit[lane_index] & commit_outs[lane_index]);
+      delay_next = delay_next
+          | ({DW{sel_commit[lane_index]}} & far_sum[(1+lane_index)*DW+:DW])
+          | ({DW{sel_after[lane_index]}} & far_sum[(1+HCE_LANES+lane_index)*DW+:DW]);
+      clamp_next = clamp_next | (sel_commit[lane_index] & far_out[1+lane_index])
+          | (sel_after[lane_index] & far_out[1+HCE_LANES+lane_index]);
     end
+  end
+
+  // The value for 8 - j, taken at the commit
+  always @(posedge clk) begin
+    after_value_q     <= after_values[after_index*DW+:DW];
+    after_value_out_q <= after_outs[after_index];
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -412,22 +627,34 @@ module hce_tap_accum #(
       delay_q       <= {DW{1'b0}};
       rate_q        <= {HCE_RATE_WIDTH{1'b0}};
       rate3_q       <= {STEP_WIDTH{1'b0}};
-      rate5_q       <= {LEAD_WIDTH{1'b0}};
-      rate6_q       <= {LEAD_WIDTH{1'b0}};
-      rate7_q       <= {LEAD_WIDTH{1'b0}};
+      rate5_q       <= {SW{1'b0}};
+      rate6_q       <= {SW{1'b0}};
+      rate7_q       <= {SW{1'b0}};
+      rate9_q       <= {SW{1'b0}};
+      rate10_q      <= {SW{1'b0}};
+      rate11_q      <= {SW{1'b0}};
       offset_q      <= {OW{1'b0}};
-      lead_out_q    <= {(HCE_LANES - 1) {1'b0}};
+      lead_out_q    <= {HCE_LANES{1'b0}};
+      after_q       <= 1'b0;
+      after_alt_q   <= 1'b0;
+      after_hot_q   <= {HCE_LANES{1'b0}};
       lanes_valid_q <= 1'b0;
     end else begin
       delay_q       <= delay_next;
-      lead_out_q    <= lead_out_next;
+      lead_out_q    <= {far_out[LOOP_SUMS-1:LOOP_SUMS-3], run_out};
+      after_q       <= commit;
+      after_alt_q   <= loop_alt[commit_lane];
+      after_hot_q   <= lane_hot;
       lanes_valid_q <= 1'b1;
       if (commit) begin
-        rate_q  <= next_rate_q;
-        rate3_q <= next_rate3_q;
-        rate5_q <= next_rate5_q;
-        rate6_q <= next_rate6_q;
-        rate7_q <= next_rate7_q;
+        rate_q   <= next_rate_q;
+        rate3_q  <= next_rate3_q[STEP_WIDTH-1:0];
+        rate5_q  <= next_rate5_q;
+        rate6_q  <= next_rate6_q;
+        rate7_q  <= next_rate7_q;
+        rate9_q  <= next_rate9_q;
+        rate10_q <= next_rate10_q;
+        rate11_q <= next_rate11_q;
       end
       if (commit & load_offset_q) begin
         offset_q <= offset_load_q;
@@ -438,34 +665,95 @@ module hce_tap_accum #(
   // ==========================================================================
   // Lane sums, registered at E(m + 3)
   // ==========================================================================
-  // Every lane delay that a commit can give is summed from the accumulator
-  // here, and the next clock only selects. The lane k under commit lane j is
+  // Every lane delay that a commit can give is summed from A(m - 1) here,
+  // and the next clock only selects. The lane k under commit lane j is
   // A + k * R for k < j, A + j * R + (k - j) * R' from j onwards, and
-  // alt_q[k - j] after a load or a restart.
-  localparam PAIR_COUNT = 10;
+  // alt_q[k - j] after a load or a restart. Where A(m) was clamped, a lane
+  // k >= 1 clamps as well, and the sums from A(m - 1) give the bound. In the
+  // clock after a commit that restarted, the old lanes take
+  // alt_q[4 - j + k], chosen at the commit.
+  reg [HCE_LANES*POS_WIDTH-1:0] after_lane_q;
+  reg [HCE_LANES-1:0] after_lane_out_q;
 
-  // Pairs (j, k) in the order (0, 0) (0, 1) (0, 2) (0, 3) (1, 1) (1, 2)
-  // (1, 3) (2, 2) (2, 3) (3, 3). The pairs (k, k) are also the old lanes.
-  function integer pair_index;
-    input integer first;
-    input integer column;
-    begin
-      pair_index = first * HCE_LANES - (first * (first - 1)) / 2 + column - first;
+  generate
+    for (j = 0; j < HCE_LANES; j = j + 1) begin : g_after_lane
+      localparam [HCE_LANE_BITS:0] LANE = j;
+      wire [HCE_LANE_BITS:0] distance = LANE + HCE_LANES - {1'b0, commit_lane};
+      wire [DW-1:0] value = alt_q[distance*DW+:DW];
+      wire unused_value = &{1'b0, value[FRAC_DROP-1:0]};
+
+      always @(posedge clk) begin
+        after_lane_q[j*POS_WIDTH+:POS_WIDTH] <= value[DW-1:FRAC_DROP];
+        after_lane_out_q[j]                  <= alt_out_q[{1'b0, distance}];
+      end
     end
-  endfunction
+  endgenerate
 
-  wire [PAIR_COUNT*STEP_WIDTH-1:0] pair_steps = {
-    rate3_q,
-    step_2_1_q,
-    rate_x2,
-    step_1_2_q,
-    step_1_1_q,
-    rate_x1,
-    next_rate3_q,
-    next_x2,
-    next_x1,
-    {STEP_WIDTH{1'b0}}
-  };
+  // The old lanes of the clock after a commit are A(m - 2) + W(j, k), over
+  // three clocks: all sixteen low parts, then the choice by the commit lane,
+  // then the high part from the base of two clocks before.
+  reg [HCE_LANES*(LOW+1)-1:0] after_low_q;
+  reg [HCE_LANES*STEP_HIGH-1:0] after_step_high_q;
+  reg [STEP_HIGH-1:0] after_middle_q;
+  reg [UPPER-1:0] after_upper_q;
+  reg [UPPER-1:0] after_upper_inc_q;
+  reg [UPPER-1:0] after_upper_dec_q;
+  reg after_upper_ones_q;
+  reg after_upper_zero_q;
+  wire [HCE_LANES*POS_WIDTH-1:0] after_sum;
+  wire [HCE_LANES-1:0] after_sum_out;
+
+  always @(posedge clk) begin
+    after_middle_q     <= far_middle_q;
+    after_upper_q      <= far_upper_q;
+    after_upper_inc_q  <= far_upper_inc_q;
+    after_upper_dec_q  <= far_upper_dec_q;
+    after_upper_ones_q <= far_upper_ones_q;
+    after_upper_zero_q <= far_upper_zero_q;
+  end
+
+  genvar k;
+  generate
+    for (k = 0; k < HCE_LANES; k = k + 1) begin : g_after_sum
+      wire [HCE_LANES*SW-1:0] steps = after_lane_steps[k*HCE_LANES*SW+:HCE_LANES*SW];
+      wire [HCE_LANES*(LOW+1)-1:0] lows;
+
+      for (j = 0; j < HCE_LANES; j = j + 1) begin : g_first
+        reg [LOW:0] low_q;
+
+        always @(posedge clk) begin
+          low_q <= {1'b0, delay_q[LOW-1:0]} + {1'b0, steps[j*SW+:LOW]};
+        end
+
+        assign lows[j*(LOW+1)+:LOW+1] = low_q;
+      end
+
+      wire [SW-1:0] step = steps[commit_lane*SW+:SW];
+      wire unused_step_low = &{1'b0, step[LOW-1:0]};
+
+      always @(posedge clk) begin
+        after_low_q[k*(LOW+1)+:LOW+1]         <= lows[commit_lane*(LOW+1)+:LOW+1];
+        after_step_high_q[k*STEP_HIGH+:STEP_HIGH] <= step[SW-1:LOW];
+      end
+
+      wire [LOW:0] low = after_low_q[k*(LOW+1)+:LOW+1];
+      wire [STEP_HIGH-1:0] step_high = after_step_high_q[k*STEP_HIGH+:STEP_HIGH];
+      wire [STEP_HIGH:0] middle = {1'b0, after_middle_q} + {1'b0, step_high}
+          + {{STEP_HIGH{1'b0}}, low[LOW]};
+      wire negative = step_high[STEP_HIGH-1];
+      wire up = middle[STEP_HIGH] & ~negative;
+      wire down = ~middle[STEP_HIGH] & negative;
+      wire over = up & after_upper_ones_q;
+      wire under = down & after_upper_zero_q;
+      wire [UPPER-1:0] upper_sum = up ? after_upper_inc_q : (down ? after_upper_dec_q : after_upper_q);
+      wire [DW-1:0] sum = over ? DELAY_MAX :
+          (under ? {DW{1'b0}} : {upper_sum, middle[STEP_HIGH-1:0], low[LOW-1:0]});
+      wire unused_sum = &{1'b0, sum[FRAC_DROP-1:0]};
+
+      assign after_sum[k*POS_WIDTH+:POS_WIDTH] = sum[DW-1:FRAC_DROP];
+      assign after_sum_out[k] = over | under;
+    end
+  endgenerate
 
   reg [PAIR_COUNT*POS_WIDTH-1:0] pair_s3;
   reg [PAIR_COUNT-1:0] pair_out_s3;
@@ -473,22 +761,29 @@ module hce_tap_accum #(
   genvar pair;
   generate
     for (pair = 0; pair < PAIR_COUNT; pair = pair + 1) begin : g_pair
-      wire [DW-1:0] sum;
-      wire over;
-      wire under;
+      wire [DW-1:0] sum = far_sum[(LOOP_SUMS+pair)*DW+:DW];
       wire unused_fraction = &{1'b0, sum[FRAC_DROP-1:0]};
+      reg [POS_WIDTH-1:0] value;
+      reg value_out;
+      integer old_lane;
 
-      hce_tap_dsum u_pair (
-          .base (delay_q),
-          .step (pair_steps[pair*STEP_WIDTH+:STEP_WIDTH]),
-          .sum  (sum),
-          .over (over),
-          .under(under)
-      );
+      // Old lanes after a commit. Lane 0 of an old set never clamps, though
+      // its sum from A(m - 1) does where A(m) was clamped.
+      always @* begin
+        value     = sum[DW-1:FRAC_DROP];
+        value_out = (pair != 0) & far_out[LOOP_SUMS+pair];
+        for (old_lane = 0; old_lane < HCE_LANES; old_lane = old_lane + 1) begin
+          if (pair == pair_index(old_lane, old_lane) && after_q) begin
+            value     = after_alt_q ? after_lane_q[old_lane*POS_WIDTH+:POS_WIDTH] :
+                after_sum[old_lane*POS_WIDTH+:POS_WIDTH];
+            value_out = (pair != 0) & (after_alt_q ? after_lane_out_q[old_lane] : after_sum_out[old_lane]);
+          end
+        end
+      end
 
       always @(posedge clk) begin
-        pair_s3[pair*POS_WIDTH+:POS_WIDTH] <= sum[DW-1:FRAC_DROP];
-        pair_out_s3[pair]                  <= over | under;
+        pair_s3[pair*POS_WIDTH+:POS_WIDTH] <= value;
+        pair_out_s3[pair]                  <= value_out;
       end
     end
   endgenerate
@@ -524,9 +819,9 @@ module hce_tap_accum #(
 
       always @(posedge clk) begin
         new_s3[lane]                      <= is_new;
-        alt_sel_s3[lane]                  <= is_new & use_alt[commit_lane];
+        alt_sel_s3[lane]                  <= is_new & loop_alt[commit_lane];
         alt_s3[lane*POS_WIDTH+:POS_WIDTH] <= alt[DW-1:FRAC_DROP];
-        alt_out_s3[lane]                  <= alt_out_q[{1'b0, distance}];
+        alt_out_s3[lane]                  <= alt_out_q[{2'b00, distance}];
         offset_s3[lane*OW+:OW]            <= (is_new & load_offset_q) ? offset_load_q : offset_q;
       end
     end
@@ -616,18 +911,30 @@ module hce_tap_accum #(
   // ==========================================================================
   // Integer delay and fraction per output, registered at E(m + 5)
   // ==========================================================================
+  // The integer part is summed for both carries out of the fraction, so that
+  // the Array offset adds no carry chain longer than the fraction.
+  localparam POS_HIGH = POS_WIDTH - HCE_MU_WIDTH;
+  localparam OFFSET_HIGH = HCE_OFFSET_WIDTH - HCE_MU_WIDTH;
+
   generate
     for (lane = 0; lane < HCE_LANES; lane = lane + 1) begin : g_position
       for (o = 0; o < OUTPUTS; o = o + 1) begin : g_output
         localparam ELEMENT = o * HCE_LANES + lane;
-        wire [POS_WIDTH:0] position =
-            {1'b0, position_s4[lane*POS_WIDTH+:POS_WIDTH]}
-            + {{(POS_WIDTH + 1 - HCE_OFFSET_WIDTH){1'b0}},
-               offset_s4[ELEMENT*HCE_OFFSET_WIDTH+:HCE_OFFSET_WIDTH]};
+        wire [POS_WIDTH-1:0] base = position_s4[lane*POS_WIDTH+:POS_WIDTH];
+        wire [HCE_OFFSET_WIDTH-1:0] offset =
+            offset_s4[ELEMENT*HCE_OFFSET_WIDTH+:HCE_OFFSET_WIDTH];
+        wire [HCE_MU_WIDTH:0] fraction =
+            {1'b0, base[HCE_MU_WIDTH-1:0]} + {1'b0, offset[HCE_MU_WIDTH-1:0]};
+        wire [POS_HIGH:0] whole0 = {1'b0, base[POS_WIDTH-1:HCE_MU_WIDTH]}
+            + {{(POS_HIGH + 1 - OFFSET_HIGH) {1'b0}}, offset[HCE_OFFSET_WIDTH-1:HCE_MU_WIDTH]};
+        wire [POS_HIGH+1:0] whole1 = {1'b0, base[POS_WIDTH-1:HCE_MU_WIDTH], 1'b1}
+            + {{(POS_HIGH + 1 - OFFSET_HIGH) {1'b0}}, offset[HCE_OFFSET_WIDTH-1:HCE_MU_WIDTH], 1'b1};
+        wire unused_whole1 = whole1[0];
 
         always @(posedge clk) begin
-          n_s5[ELEMENT*HCE_INT_WIDTH+:HCE_INT_WIDTH] <= position[POS_WIDTH-:HCE_INT_WIDTH];
-          mu_s5[ELEMENT*HCE_MU_WIDTH+:HCE_MU_WIDTH]  <= position[HCE_MU_WIDTH-1:0];
+          n_s5[ELEMENT*HCE_INT_WIDTH+:HCE_INT_WIDTH] <=
+              fraction[HCE_MU_WIDTH] ? whole1[POS_HIGH+1:1] : whole0;
+          mu_s5[ELEMENT*HCE_MU_WIDTH+:HCE_MU_WIDTH] <= fraction[HCE_MU_WIDTH-1:0];
         end
       end
     end

@@ -44,7 +44,9 @@ module hce_tap_coef #(
   localparam R_STEP_Q = R_CORE + HCE_TF_STEP_Q_LSB - HCE_TF_PHASE_LSB;
   localparam R_RAMP = R_CORE + HCE_TF_RAMP_LSB - HCE_TF_PHASE_LSB;
 
-  // Pipeline edges after the loop
+  // Pipeline edges after the loops
+  localparam SWITCH_EDGE = 24;
+  localparam PHASE_EDGE = 25;
   localparam GAIN_EDGE = 25;
   localparam ROTATE_GAIN_EDGE = 26;
   localparam ENABLE_EDGE = 30;
@@ -63,8 +65,8 @@ module hce_tap_coef #(
   // ==========================================================================
   // Capture queue
   // ==========================================================================
-  // Two entries, because the loops below run 21 clocks behind the commit
-  // pulse and commits can be 16 clocks apart.
+  // Two entries, because the loops below run up to 30 clocks behind the
+  // commit pulse and commits can be 16 clocks apart.
   wire [RECORD_WIDTH-1:0] record = {
     pend_fields[HCE_TF_POFFSET0_LSB+:POFFSET_WIDTH],
     pend_fields[HCE_TF_PHASE_LSB+:CORE_WIDTH],
@@ -115,7 +117,7 @@ module hce_tap_coef #(
 
   // The loops read local copies of the oldest entry and of the commit pulse,
   // which keeps the pointer and the lane off their paths. The copy settles
-  // long before use, because an entry is captured 21 clocks ahead.
+  // long before use, because an entry is captured at least 8 clocks ahead.
   reg [ RECORD_WIDTH-1:0] head_q;
   reg                     head_mask_q;
   reg                     late_apply_q;
@@ -204,12 +206,12 @@ module hce_tap_coef #(
   // ==========================================================================
   reg                      enable_q;
   reg  [POFFSET_WIDTH-1:0] poffset_q;
-  reg                      old_enable_s24;
-  reg  [POFFSET_WIDTH-1:0] old_poffset_s24;
-  reg  [    HCE_LANES-1:0] sel_s24;
+  reg                      old_enable_s23;
+  reg  [POFFSET_WIDTH-1:0] old_poffset_s23;
+  reg  [    HCE_LANES-1:0] sel_s23;
   reg  [    HCE_LANES-1:0] sel_next;
-  reg  [    HCE_LANES-1:0] enable_s25;
-  reg  [  ELEMENTS*PO-1:0] poffset_s25;
+  reg  [    HCE_LANES-1:0] enable_s24;
+  reg  [  ELEMENTS*PO-1:0] poffset_s24;
 
   wire                     poffset_commit = commit & rec_load_offset & (OUTPUTS == 2);
 
@@ -237,9 +239,9 @@ module hce_tap_coef #(
   end
 
   always @(posedge clk) begin
-    old_enable_s24  <= enable_q;
-    old_poffset_s24 <= poffset_q;
-    sel_s24         <= commit ? sel_next : {HCE_LANES{1'b0}};
+    old_enable_s23  <= enable_q;
+    old_poffset_s23 <= poffset_q;
+    sel_s23         <= commit ? sel_next : {HCE_LANES{1'b0}};
   end
 
   genvar lane;
@@ -247,21 +249,22 @@ module hce_tap_coef #(
   generate
     for (lane = 0; lane < HCE_LANES; lane = lane + 1) begin : g_lane_switch
       always @(posedge clk) begin
-        enable_s25[lane] <= sel_s24[lane] ? old_enable_s24 : enable_q;
+        enable_s24[lane] <= sel_s23[lane] ? old_enable_s23 : enable_q;
       end
       for (o = 0; o < OUTPUTS; o = o + 1) begin : g_poffset
         always @(posedge clk) begin
-          poffset_s25[(o*HCE_LANES+lane)*PO+:PO] <=
-              sel_s24[lane] ? old_poffset_s24[o*PO+:PO] : poffset_q[o*PO+:PO];
+          poffset_s24[(o*HCE_LANES+lane)*PO+:PO] <=
+              sel_s23[lane] ? old_poffset_s23[o*PO+:PO] : poffset_q[o*PO+:PO];
         end
       end
     end
   endgenerate
 
   // ==========================================================================
-  // Gain and enable alignment
+  // Gain, phase offset and enable alignment
   // ==========================================================================
   wire [2*HCE_LANES*GW-1:0] gain_s26;
+  wire [   ELEMENTS*PO-1:0] poffset_s25;
   wire [     HCE_LANES-1:0] enable_s30;
 
   hce_tap_pipe #(
@@ -274,11 +277,20 @@ module hce_tap_coef #(
   );
 
   hce_tap_pipe #(
+      .WIDTH (ELEMENTS * PO),
+      .STAGES(PHASE_EDGE - SWITCH_EDGE)
+  ) u_poffset_pipe (
+      .clk (clk),
+      .din (poffset_s24),
+      .dout(poffset_s25)
+  );
+
+  hce_tap_pipe #(
       .WIDTH (HCE_LANES),
-      .STAGES(ENABLE_EDGE - GAIN_EDGE)
+      .STAGES(ENABLE_EDGE - SWITCH_EDGE)
   ) u_enable_pipe (
       .clk (clk),
-      .din (enable_s25),
+      .din (enable_s24),
       .dout(enable_s30)
   );
 

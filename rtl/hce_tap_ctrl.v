@@ -48,10 +48,11 @@ module hce_tap_ctrl #(
   localparam [ORIGIN_WIDTH-1:0] WINDOW_BACK = WINDOW_HALF[ORIGIN_WIDTH-1:0];
 
   // The phase and gain loops run behind the delay loop, as late as the
-  // seven rotation stages allow, instead of delaying 48 coefficients.
+  // loop halves and rotation stages allow, instead of delaying 48
+  // coefficients.
   localparam LOOP_EDGE = HCE_LAT_APPLY + 1;
   localparam COEF_EDGE = HCE_LAT_ROW + HCE_LAT_MEM + HCE_LAT_FARROW;
-  localparam ROTATE_STAGES = 7;
+  localparam ROTATE_STAGES = 8;
   localparam LATE_STAGES = COEF_EDGE - ROTATE_STAGES - LOOP_EDGE;
 
   // The late loops need their record copied and precomputed before the

@@ -24,6 +24,8 @@ module hce_tap_gain (
   localparam GW = HCE_GAIN_WIDTH;
   localparam RW = HCE_RAMP_WIDTH;
   localparam FRAC_DROP = AW - GW;
+  localparam LW = FRAC_DROP;
+  localparam HW = GW;
   localparam COUNT_WIDTH = HCE_LANE_BITS + 1;
   localparam [COUNT_WIDTH-1:0] ALL_LANES = HCE_LANES;
   localparam ALT_COUNT = HCE_LANES + 1;
@@ -75,10 +77,13 @@ module hce_tap_gain (
   // ==========================================================================
   // Tap state
   // ==========================================================================
-  // level_q follows the ramp line at lane 0 of the clock and remain_q counts
-  // the samples from there that are still on the ramp. Past the ramp the gain
-  // is the target and level_q is not used.
-  reg [AW-1:0] level_q;
+  // The level follows the ramp line at lane 0 of the clock and remain_q
+  // counts the samples from there that are still on the ramp. Past the ramp
+  // the gain is the target and the level is not used. The level is held as
+  // two halves, and the high half runs a clock behind the low half with its
+  // carry, so the loop never holds a 32-bit carry chain.
+  reg [LW-1:0] level_low_q;
+  reg [HW-1:0] level_high_q;
   reg [AW-1:0] step_q;
   reg [AW-1:0] step3_q;
   reg [GW-1:0] target_q;
@@ -158,16 +163,24 @@ module hce_tap_gain (
   wire running = |remain_q[RW-1:HCE_LANE_BITS];
   wire ramped = running | (remain_q[HCE_LANE_BITS-1:0] > commit_lane);
 
-  // Ramp samples left after this clock
-  wire [RW:0] ramp_end = {1'b0, rec_ramp} + {{(RW + 1 - HCE_LANE_BITS) {1'b0}}, commit_lane};
+  // Ramp samples left after this clock. The count after a load is formed a
+  // clock ahead from the early commit lane.
+  wire [RW:0] ramp_end = {1'b0, rec_ramp} + {{(RW + 1 - HCE_LANE_BITS) {1'b0}}, commit_lane_early};
   wire [RW-1:0] ramp_left = ramp_end[RW-1:0] - HCE_LANES;
+  reg [RW-1:0] load_remain_q;
+
+  always @(posedge clk) begin
+    load_remain_q <= (|ramp_end[RW:HCE_LANE_BITS]) ? ramp_left : {RW{1'b0}};
+  end
+
   wire [RW-1:0] remain_after_run = running ? remain_q - HCE_LANES : {RW{1'b0}};
-  wire [RW-1:0] remain_after_load = (|ramp_end[RW:HCE_LANE_BITS]) ? ramp_left : {RW{1'b0}};
-  wire [RW-1:0] remain_next = load ? remain_after_load : remain_after_run;
+  wire [RW-1:0] remain_next = load ? load_remain_q : remain_after_run;
 
   // The step or the target value of the next clock is chosen a clock ahead
   // from the early copy of the commit, so the loop holds one sum and one
-  // choice. The ramp state of the next clock is remain_next.
+  // choice. Commits are at least 16 clocks apart, so the clock before a load
+  // never loads, and whether the old ramp still runs at the next commit lane
+  // is read from remain_q without its decrement.
   wire [HCE_LANES*AW-1:0] ramped_steps = {
     ramped_step3_q, ramped_step2, ramped_step1_q, times4(rec_step)
   };
@@ -175,8 +188,8 @@ module hce_tap_gain (
   wire [HCE_LANE_BITS:0] early_remain =
       (commit_lane_early == 2'd0) ? HCE_LANES : {1'b0, early_remain_lanes};
   wire load_early = commit_early & rec_load_gain;
-  wire ramped_early = (|remain_next[RW-1:HCE_LANE_BITS]) |
-      (remain_next[HCE_LANE_BITS-1:0] > commit_lane_early);
+  wire ramped_early = running & ((|remain_q[RW-1:HCE_LANE_BITS+1]) |
+      (remain_q[HCE_LANE_BITS-1:0] > commit_lane_early));
   wire [AW-1:0] run_step = load ? rec_step : step_q;
 
   reg [AW-1:0] loop_step_q;
@@ -197,18 +210,39 @@ module hce_tap_gain (
     loop_value_q <= target_sum_q[early_remain*AW+:AW];
   end
 
-  wire [AW-1:0] level_next = loop_target_q ? loop_value_q : level_q + loop_step_q;
+  wire [LW:0] low_sum = {1'b0, level_low_q} + {1'b0, loop_step_q[LW-1:0]};
+  wire [LW-1:0] low_next = loop_target_q ? loop_value_q[LW-1:0] : low_sum[LW-1:0];
+
+  reg [HW-1:0] high_step_q;
+  reg high_target_q;
+  reg high_carry_q;
+  reg [HW-1:0] high_value_q;
+
+  wire [HW-1:0] high_next = high_target_q ? high_value_q :
+      level_high_q + high_step_q + {{(HW - 1) {1'b0}}, high_carry_q};
+
+  always @(posedge clk) begin
+    high_value_q <= loop_value_q[AW-1:LW];
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      level_q  <= {AW{1'b0}};
-      step_q   <= {AW{1'b0}};
-      step3_q  <= {AW{1'b0}};
-      target_q <= {GW{1'b0}};
-      remain_q <= {RW{1'b0}};
+      level_low_q   <= {LW{1'b0}};
+      level_high_q  <= {HW{1'b0}};
+      high_step_q   <= {HW{1'b0}};
+      high_target_q <= 1'b0;
+      high_carry_q  <= 1'b0;
+      step_q        <= {AW{1'b0}};
+      step3_q       <= {AW{1'b0}};
+      target_q      <= {GW{1'b0}};
+      remain_q      <= {RW{1'b0}};
     end else begin
-      level_q  <= level_next;
-      remain_q <= remain_next;
+      level_low_q   <= low_next;
+      level_high_q  <= high_next;
+      high_step_q   <= loop_step_q[AW-1:LW];
+      high_target_q <= loop_target_q;
+      high_carry_q  <= low_sum[LW];
+      remain_q      <= remain_next;
       if (load) begin
         step_q   <= rec_step;
         step3_q  <= next_step3_q;
@@ -220,6 +254,8 @@ module hce_tap_gain (
   // ==========================================================================
   // Lane sums and ramp flags, registered at E(m + 24)
   // ==========================================================================
+  // Each lane sum follows the loop, with the carry of its low half and the
+  // high half of its step registered first. Only the high half is kept.
   wire [PAIR_COUNT*AW-1:0] pair_steps = {
     step3_q,
     step_2_1_q,
@@ -232,6 +268,15 @@ module hce_tap_gain (
     rec_step,
     {AW{1'b0}}
   };
+
+  reg [PAIR_COUNT-1:0] pair_carry_s23;
+  reg [PAIR_COUNT*HW-1:0] pair_step_s23;
+  reg [HCE_LANES*GW-1:0] target_sum_s23;
+  reg [HCE_LANES*GW-1:0] target_s23;
+  reg [HCE_LANES-1:0] new_s23;
+  reg [HCE_LANES-1:0] target_sel_s23;
+  reg [HCE_LANES-1:0] on_ramp_s23;
+  reg [HCE_LANE_BITS-1:0] first_s23;
 
   reg [PAIR_COUNT*GW-1:0] pair_s24;
   reg [HCE_LANES*GW-1:0] target_sum_s24;
@@ -254,11 +299,15 @@ module hce_tap_gain (
   genvar pair;
   generate
     for (pair = 0; pair < PAIR_COUNT; pair = pair + 1) begin : g_pair
-      wire [AW-1:0] sum = level_q + pair_steps[pair*AW+:AW];
-      wire unused_fraction = &{1'b0, sum[FRAC_DROP-1:0]};
+      wire [AW-1:0] step = pair_steps[pair*AW+:AW];
+      wire [LW:0] low = {1'b0, level_low_q} + {1'b0, step[LW-1:0]};
+      wire unused_low = &{1'b0, low[LW-1:0]};
+      wire [HW-1:0] high_carry = {{(HW - 1) {1'b0}}, pair_carry_s23[pair]};
 
       always @(posedge clk) begin
-        pair_s24[pair*GW+:GW] <= sum[AW-1:FRAC_DROP];
+        pair_carry_s23[pair] <= low[LW];
+        pair_step_s23[pair*HW+:HW] <= step[AW-1:LW];
+        pair_s24[pair*HW+:HW] <= level_high_q + pair_step_s23[pair*HW+:HW] + high_carry;
       end
     end
   endgenerate
@@ -276,17 +325,23 @@ module hce_tap_gain (
       wire unused_target_fraction = &{1'b0, target_sum[FRAC_DROP-1:0]};
 
       always @(posedge clk) begin
-        new_s24[lane] <= is_new;
-        target_sel_s24[lane] <= is_new & ~ramped;
-        target_sum_s24[lane*GW+:GW] <= target_sum[AW-1:FRAC_DROP];
-        target_s24[lane*GW+:GW] <= is_new ? rec_target : target_q;
-        on_ramp_s24[lane] <= is_new ? ({1'b0, distance} < new_count) : ({1'b0, LANE} < old_count);
+        new_s23[lane] <= is_new;
+        target_sel_s23[lane] <= is_new & ~ramped;
+        target_sum_s23[lane*GW+:GW] <= target_sum[AW-1:FRAC_DROP];
+        target_s23[lane*GW+:GW] <= is_new ? rec_target : target_q;
+        on_ramp_s23[lane] <= is_new ? ({1'b0, distance} < new_count) : ({1'b0, LANE} < old_count);
       end
     end
   endgenerate
 
   always @(posedge clk) begin
-    first_s24 <= load ? commit_lane : {HCE_LANE_BITS{1'b0}};
+    first_s23      <= load ? commit_lane : {HCE_LANE_BITS{1'b0}};
+    first_s24      <= first_s23;
+    new_s24        <= new_s23;
+    target_sel_s24 <= target_sel_s23;
+    target_sum_s24 <= target_sum_s23;
+    target_s24     <= target_s23;
+    on_ramp_s24    <= on_ramp_s23;
   end
 
   // ==========================================================================

@@ -23,6 +23,8 @@ module hce_tap_nco (
   localparam PW = HCE_PHASE_WIDTH;
   localparam ANGLE_WIDTH = HCE_POFFSET_WIDTH;
   localparam FRAC_DROP = PW - ANGLE_WIDTH;
+  localparam LW = FRAC_DROP;
+  localparam HW = ANGLE_WIDTH;
   localparam ALT_COUNT = HCE_LANES + 1;
   localparam PAIR_COUNT = 10;
 
@@ -64,7 +66,12 @@ module hce_tap_nco (
   // ==========================================================================
   // Tap state
   // ==========================================================================
-  reg [PW-1:0] phase_q;
+  // The phase is held as two halves, and the high half runs a clock behind
+  // the low half with its carry, so the loop never holds a 32-bit carry
+  // chain. phase_low_q holds P of the clock that phase_high_q reaches a clock
+  // later.
+  reg [LW-1:0] phase_low_q;
+  reg [HW-1:0] phase_high_q;
   reg [PW-1:0] freq_q;
   reg [PW-1:0] freq3_q;
 
@@ -171,15 +178,36 @@ module hce_tap_nco (
     loop_value_q <= load_q[early_remain*PW+:PW];
   end
 
-  wire [PW-1:0] phase_next = loop_load_q ? loop_value_q : phase_q + loop_step_q;
+  wire [LW:0] low_sum = {1'b0, phase_low_q} + {1'b0, loop_step_q[LW-1:0]};
+  wire [LW-1:0] low_next = loop_load_q ? loop_value_q[LW-1:0] : low_sum[LW-1:0];
+
+  reg [HW-1:0] high_step_q;
+  reg high_load_q;
+  reg high_carry_q;
+  reg [HW-1:0] high_value_q;
+
+  wire [HW-1:0] high_next = high_load_q ? high_value_q :
+      phase_high_q + high_step_q + {{(HW - 1) {1'b0}}, high_carry_q};
+
+  always @(posedge clk) begin
+    high_value_q <= loop_value_q[PW-1:LW];
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_q <= {PW{1'b0}};
-      freq_q  <= {PW{1'b0}};
-      freq3_q <= {PW{1'b0}};
+      phase_low_q  <= {LW{1'b0}};
+      phase_high_q <= {HW{1'b0}};
+      high_step_q  <= {HW{1'b0}};
+      high_load_q  <= 1'b0;
+      high_carry_q <= 1'b0;
+      freq_q       <= {PW{1'b0}};
+      freq3_q      <= {PW{1'b0}};
     end else begin
-      phase_q <= phase_next;
+      phase_low_q  <= low_next;
+      phase_high_q <= high_next;
+      high_step_q  <= loop_step_q[PW-1:LW];
+      high_load_q  <= loop_load_q;
+      high_carry_q <= low_sum[LW];
       if (commit) begin
         freq_q  <= next_freq_q;
         freq3_q <= next_freq3_q;
@@ -190,6 +218,8 @@ module hce_tap_nco (
   // ==========================================================================
   // Lane sums, registered at E(m + 24)
   // ==========================================================================
+  // Each lane sum follows the loop, with the carry of its low half and the
+  // high half of its step registered first. Only the high half is kept.
   wire [PAIR_COUNT*PW-1:0] pair_steps = {
     freq3_q,
     step_2_1_q,
@@ -202,6 +232,13 @@ module hce_tap_nco (
     next_freq_q,
     {PW{1'b0}}
   };
+
+  reg [PAIR_COUNT-1:0] pair_carry_s23;
+  reg [PAIR_COUNT*HW-1:0] pair_step_s23;
+  reg [HCE_LANES*ANGLE_WIDTH-1:0] load_s23;
+  reg [HCE_LANES-1:0] new_s23;
+  reg [HCE_LANES-1:0] load_sel_s23;
+  reg [HCE_LANE_BITS-1:0] first_s23;
 
   reg [PAIR_COUNT*ANGLE_WIDTH-1:0] pair_s24;
   reg [HCE_LANES*ANGLE_WIDTH-1:0] load_s24;
@@ -222,11 +259,15 @@ module hce_tap_nco (
   genvar pair;
   generate
     for (pair = 0; pair < PAIR_COUNT; pair = pair + 1) begin : g_pair
-      wire [PW-1:0] sum = phase_q + pair_steps[pair*PW+:PW];
-      wire unused_fraction = &{1'b0, sum[FRAC_DROP-1:0]};
+      wire [PW-1:0] step = pair_steps[pair*PW+:PW];
+      wire [LW:0] low = {1'b0, phase_low_q} + {1'b0, step[LW-1:0]};
+      wire unused_low = &{1'b0, low[LW-1:0]};
+      wire [HW-1:0] high_carry = {{(HW - 1) {1'b0}}, pair_carry_s23[pair]};
 
       always @(posedge clk) begin
-        pair_s24[pair*ANGLE_WIDTH+:ANGLE_WIDTH] <= sum[PW-1:FRAC_DROP];
+        pair_carry_s23[pair] <= low[LW];
+        pair_step_s23[pair*HW+:HW] <= step[PW-1:LW];
+        pair_s24[pair*HW+:HW] <= phase_high_q + pair_step_s23[pair*HW+:HW] + high_carry;
       end
     end
   endgenerate
@@ -241,15 +282,19 @@ module hce_tap_nco (
       wire unused_load_fraction = &{1'b0, load[FRAC_DROP-1:0]};
 
       always @(posedge clk) begin
-        new_s24[lane]                           <= is_new;
-        load_sel_s24[lane]                      <= is_new & rec_load_phase;
-        load_s24[lane*ANGLE_WIDTH+:ANGLE_WIDTH] <= load[PW-1:FRAC_DROP];
+        new_s23[lane]                           <= is_new;
+        load_sel_s23[lane]                      <= is_new & rec_load_phase;
+        load_s23[lane*ANGLE_WIDTH+:ANGLE_WIDTH] <= load[PW-1:FRAC_DROP];
       end
     end
   endgenerate
 
   always @(posedge clk) begin
-    first_s24 <= commit ? commit_lane : {HCE_LANE_BITS{1'b0}};
+    first_s23    <= commit ? commit_lane : {HCE_LANE_BITS{1'b0}};
+    first_s24    <= first_s23;
+    new_s24      <= new_s23;
+    load_sel_s24 <= load_sel_s23;
+    load_s24     <= load_s23;
   end
 
   // ==========================================================================

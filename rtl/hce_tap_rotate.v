@@ -24,14 +24,17 @@ module hce_tap_rotate (
   localparam GW = HCE_GAIN_WIDTH;
   localparam CW = HCE_COEF_WIDTH;
   localparam SW = GW + 1;
+  localparam GB = SW + 1;
   localparam MW = VW + 2;
-  localparam LOW_WIDTH = 9;
-  localparam HIGH_WIDTH = MW - LOW_WIDTH;
-  localparam PART_WIDTH = SW + 1 + HIGH_WIDTH + 1;
-  localparam HALF_WIDTH = PART_WIDTH + 1;
-  localparam SUM_WIDTH = HALF_WIDTH + LOW_WIDTH;
   localparam COEF_SHIFT = 16;
+  localparam PRODUCTS = 3;
+  localparam ROWS = MW + 2;
   localparam [ANGLE_WIDTH-1:0] ANGLE_ROUND = 1 << (ROUND_SHIFT - 1);
+
+  // Products are kept modulo 2^PW, which holds every bit of the coefficient
+  localparam PW = COEF_SHIFT + CW;
+  localparam LOW_WIDTH = COEF_SHIFT + 1;
+  localparam HIGH_WIDTH = PW - LOW_WIDTH;
 
   input wire clk;
   input wire [ANGLE_WIDTH-1:0] phase_s25;
@@ -98,14 +101,14 @@ module hce_tap_rotate (
   // Product operands, registered at E(m + 28)
   // ==========================================================================
   // The coefficient is formed with three products, as
-  //   cI = k1 - k3 and cQ = k1 + k2, where
-  //   k1 = C * (gI + gQ), k2 = gI * (S - C), k3 = gQ * (S + C),
+  //   cI = k1 + k3 and cQ = k1 + k2, where
+  //   k1 = C * (gI + gQ), k2 = gI * (S - C), k3 = -gQ * (S + C),
   // so every operand feeds a single product. S - C and S + C are the sum or
   // the difference of the magnitudes, and all signs go onto the gains.
-  function signed [SW:0] signed_gain;
+  function [GB-1:0] signed_gain;
     input [GW:0] gain;
     input negate;
-    reg signed [SW:0] wide;
+    reg [GB-1:0] wide;
     begin
       wide = {gain[GW], gain};
       signed_gain = negate ? -wide : wide;
@@ -116,83 +119,147 @@ module hce_tap_rotate (
   wire [MW-1:0] mag_diff = {2'b00, sin_mag_s27} - {2'b00, cos_mag_s27};
   wire mixed = sin_neg_s27 ^ cos_neg_s27;
 
-  reg signed [MW-1:0] cos_mag_s28;
-  reg signed [MW-1:0] minus_mag_s28;
-  reg signed [MW-1:0] plus_mag_s28;
-  reg signed [SW:0] sum_gain_s28;
-  reg signed [SW:0] i_gain_s28;
-  reg signed [SW:0] q_gain_s28;
+  reg [PRODUCTS*MW-1:0] mag_s28;
+  reg [PRODUCTS*GB-1:0] gain_s28;
 
   always @(posedge clk) begin
-    cos_mag_s28   <= {2'b00, cos_mag_s27};
-    minus_mag_s28 <= mixed ? mag_sum : mag_diff;
-    plus_mag_s28  <= mixed ? mag_diff : mag_sum;
-    sum_gain_s28  <= signed_gain(gain_sum_s27, cos_neg_s27);
-    i_gain_s28    <= signed_gain({gain_i_s27[GW-1], gain_i_s27}, sin_neg_s27);
-    q_gain_s28    <= signed_gain({gain_q_s27[GW-1], gain_q_s27}, sin_neg_s27);
+    mag_s28 <= {mixed ? mag_diff : mag_sum, mixed ? mag_sum : mag_diff, {2'b00, cos_mag_s27}};
+    gain_s28 <= {
+      signed_gain({gain_q_s27[GW-1], gain_q_s27}, ~sin_neg_s27),
+      signed_gain({gain_i_s27[GW-1], gain_i_s27}, sin_neg_s27),
+      signed_gain(gain_sum_s27, cos_neg_s27)
+    };
   end
 
   // ==========================================================================
-  // Partial products, registered at E(m + 29)
+  // Real and imaginary parts in carry-save form, registered at E(m + 29)
   // ==========================================================================
-  // Each product is taken as two parts, split at operand bit 9.
-  wire signed [LOW_WIDTH:0] k1_low = {1'b0, cos_mag_s28[LOW_WIDTH-1:0]};
-  wire signed [LOW_WIDTH:0] k2_low = {1'b0, minus_mag_s28[LOW_WIDTH-1:0]};
-  wire signed [LOW_WIDTH:0] k3_low = {1'b0, plus_mag_s28[LOW_WIDTH-1:0]};
-  wire signed [HIGH_WIDTH-1:0] k1_high = cos_mag_s28[MW-1:LOW_WIDTH];
-  wire signed [HIGH_WIDTH-1:0] k2_high = minus_mag_s28[MW-1:LOW_WIDTH];
-  wire signed [HIGH_WIDTH-1:0] k3_high = plus_mag_s28[MW-1:LOW_WIDTH];
+  // Row i of a product is the gain times bit i of the magnitude, and the
+  // sign bit of the magnitude takes ~gain plus one. Each row is biased by
+  // 2^(GB - 1) to make it positive, and SIGN_FIX takes the biases back. k1
+  // carries the rounding half, because both parts use it once. No carry is
+  // propagated in this stage.
+  function [PW-1:0] sign_fix;
+    input integer rows;
+    reg [PW-1:0] one;
+    integer i;
+    begin
+      one = {{(PW - 1) {1'b0}}, 1'b1};
+      sign_fix = {PW{1'b0}};
+      for (i = 0; i < rows; i = i + 1) begin
+        sign_fix = sign_fix - (one << (GB - 1 + i));
+      end
+    end
+  endfunction
 
-  reg signed [PART_WIDTH-1:0] k1_low_s29;
-  reg signed [PART_WIDTH-1:0] k2_low_s29;
-  reg signed [PART_WIDTH-1:0] k3_low_s29;
-  reg signed [PART_WIDTH-1:0] k1_high_s29;
-  reg signed [PART_WIDTH-1:0] k2_high_s29;
-  reg signed [PART_WIDTH-1:0] k3_high_s29;
+  localparam [PW-1:0] SIGN_FIX = sign_fix(MW);
+  localparam [PW-1:0] ROUND_HALF = 1 << (COEF_SHIFT - 1);
+
+  wire [PRODUCTS*2*PW-1:0] products;
+
+  genvar product;
+  genvar row;
+  generate
+    for (product = 0; product < PRODUCTS; product = product + 1) begin : g_product
+      wire [MW-1:0] mag = mag_s28[product*MW+:MW];
+      wire [GB-1:0] gain = gain_s28[product*GB+:GB];
+      wire [ROWS*PW-1:0] terms;
+
+      for (row = 0; row < MW; row = row + 1) begin : g_row
+        wire [GB-1:0] picked;
+        if (row < MW - 1) begin : g_plain
+          assign picked = mag[row] ? gain : {GB{1'b0}};
+        end else begin : g_sign
+          assign picked = mag[row] ? ~gain : {GB{1'b0}};
+        end
+        wire [GB-1:0] biased = {~picked[GB-1], picked[GB-2:0]};
+        assign terms[row*PW+:PW] = {{(PW - GB) {1'b0}}, biased} << row;
+      end
+
+      assign terms[MW*PW+:PW] = {{(PW - 1) {1'b0}}, mag[MW-1]} << (MW - 1);
+      assign terms[(MW+1)*PW+:PW] = (product == 0) ? SIGN_FIX + ROUND_HALF : SIGN_FIX;
+
+      hce_csa #(
+          .WIDTH     (PW),
+          .INPUTS    (ROWS),
+          .OUTPUTS   (2),
+          .END_AROUND(0)
+      ) u_rows (
+          .terms(terms),
+          .sums (products[product*2*PW+:2*PW])
+      );
+    end
+  endgenerate
+
+  wire [2*PW-1:0] k1 = products[0+:2*PW];
+  wire [2*PW-1:0] k2 = products[2*PW+:2*PW];
+  wire [2*PW-1:0] k3 = products[4*PW+:2*PW];
+  wire [2*PW-1:0] part_i;
+  wire [2*PW-1:0] part_q;
+  reg  [2*PW-1:0] part_i_s29;
+  reg  [2*PW-1:0] part_q_s29;
+
+  hce_csa #(
+      .WIDTH     (PW),
+      .INPUTS    (4),
+      .OUTPUTS   (2),
+      .END_AROUND(0)
+  ) u_part_i (
+      .terms({k3, k1}),
+      .sums (part_i)
+  );
+
+  hce_csa #(
+      .WIDTH     (PW),
+      .INPUTS    (4),
+      .OUTPUTS   (2),
+      .END_AROUND(0)
+  ) u_part_q (
+      .terms({k2, k1}),
+      .sums (part_q)
+  );
 
   always @(posedge clk) begin
-    k1_low_s29  <= sum_gain_s28 * k1_low;
-    k2_low_s29  <= i_gain_s28 * k2_low;
-    k3_low_s29  <= q_gain_s28 * k3_low;
-    k1_high_s29 <= sum_gain_s28 * k1_high;
-    k2_high_s29 <= i_gain_s28 * k2_high;
-    k3_high_s29 <= q_gain_s28 * k3_high;
+    part_i_s29 <= part_i;
+    part_q_s29 <= part_q;
   end
 
   // ==========================================================================
-  // Real and imaginary parts by halves, registered at E(m + 30)
+  // Low halves and their carries, registered at E(m + 30)
   // ==========================================================================
-  localparam signed [HALF_WIDTH-1:0] HALF_LSB = 1 << (COEF_SHIFT - 1);
+  // Only bit 16 of each low half is kept, with the carry out of it
+  wire [LOW_WIDTH:0] low_i = {1'b0, part_i_s29[0+:LOW_WIDTH]} + {1'b0, part_i_s29[PW+:LOW_WIDTH]};
+  wire [LOW_WIDTH:0] low_q = {1'b0, part_q_s29[0+:LOW_WIDTH]} + {1'b0, part_q_s29[PW+:LOW_WIDTH]};
+  wire unused_low_bits = &{1'b0, low_i[LOW_WIDTH-2:0], low_q[LOW_WIDTH-2:0]};
 
-  reg signed [HALF_WIDTH-1:0] low_i_s30;
-  reg signed [HALF_WIDTH-1:0] low_q_s30;
-  reg signed [HALF_WIDTH-1:0] high_i_s30;
-  reg signed [HALF_WIDTH-1:0] high_q_s30;
+  reg [1:0] low_i_s30;
+  reg [1:0] low_q_s30;
+  reg [2*HIGH_WIDTH-1:0] high_i_s30;
+  reg [2*HIGH_WIDTH-1:0] high_q_s30;
 
   always @(posedge clk) begin
-    low_i_s30  <= k1_low_s29 - k3_low_s29 + HALF_LSB;
-    low_q_s30  <= k1_low_s29 + k2_low_s29 + HALF_LSB;
-    high_i_s30 <= k1_high_s29 - k3_high_s29;
-    high_q_s30 <= k1_high_s29 + k2_high_s29;
+    low_i_s30  <= low_i[LOW_WIDTH:LOW_WIDTH-1];
+    low_q_s30  <= low_q[LOW_WIDTH:LOW_WIDTH-1];
+    high_i_s30 <= {part_i_s29[PW+LOW_WIDTH+:HIGH_WIDTH], part_i_s29[LOW_WIDTH+:HIGH_WIDTH]};
+    high_q_s30 <= {part_q_s29[PW+LOW_WIDTH+:HIGH_WIDTH], part_q_s29[LOW_WIDTH+:HIGH_WIDTH]};
   end
 
   // ==========================================================================
   // Rounded coefficient, registered at E(m + 31)
   // ==========================================================================
-  localparam LOW_PAD = SUM_WIDTH - HALF_WIDTH;
-  localparam TOP = COEF_SHIFT + CW;
-
-  wire [SUM_WIDTH-1:0] sum_i = {high_i_s30, {LOW_WIDTH{1'b0}}}
-                               + {{LOW_PAD{low_i_s30[HALF_WIDTH-1]}}, low_i_s30};
-  wire [SUM_WIDTH-1:0] sum_q = {high_q_s30, {LOW_WIDTH{1'b0}}}
-                               + {{LOW_PAD{low_q_s30[HALF_WIDTH-1]}}, low_q_s30};
-
-  // The rounded value always fits 18 bits, so the bits above it are copies
-  wire unused_sum_bits = &{1'b0, sum_i[SUM_WIDTH-1:TOP], sum_i[COEF_SHIFT-1:0],
-                                 sum_q[SUM_WIDTH-1:TOP], sum_q[COEF_SHIFT-1:0]};
+  function [CW-1:0] finish;
+    input [2*HIGH_WIDTH-1:0] high;
+    input [1:0] low;
+    reg [HIGH_WIDTH-1:0] sum;
+    begin
+      sum = high[0+:HIGH_WIDTH] + high[HIGH_WIDTH+:HIGH_WIDTH] + {{(HIGH_WIDTH - 1) {1'b0}}, low[1]};
+      finish = {sum, low[0]};
+    end
+  endfunction
 
   always @(posedge clk) begin
-    coef_s31 <= enable_s30 ? {sum_q[COEF_SHIFT+:CW], sum_i[COEF_SHIFT+:CW]} : {(2 * CW) {1'b0}};
+    coef_s31 <= enable_s30 ?
+        {finish(high_q_s30, low_q_s30), finish(high_i_s30, low_i_s30)} : {(2 * CW) {1'b0}};
   end
 
 endmodule

@@ -50,22 +50,24 @@ module hce_tap_window #(
   // s - n never falls from one lane to the next, because the delay moves by
   // less than one sample per sample, so the lanes after it and the next clock
   // stay within the 64 samples.
+  wire [ORIGIN_WIDTH-1:0] origin = origin_s5[first_s5*ORIGIN_WIDTH+:ORIGIN_WIDTH];
   wire [HCE_INT_WIDTH-1:0] first_n0 = n_s5[first_s5*HCE_INT_WIDTH+:HCE_INT_WIDTH];
-  wire [HCE_INT_WIDTH-1:0] lead_n;
+  wire [ORIGIN_WIDTH-1:0] start0 = origin - {{ROW_SHIFT{1'b0}}, first_n0};
+  wire [ORIGIN_WIDTH-1:0] start;
 
+  // Both starts are formed beside the compare, which then only selects
   generate
     if (OUTPUTS == 2) begin : g_lead_array
       wire [HCE_INT_WIDTH-1:0] first_n1 =
           n_s5[HCE_LANES*HCE_INT_WIDTH+first_s5*HCE_INT_WIDTH+:HCE_INT_WIDTH];
-      assign lead_n = (first_n1 > first_n0) ? first_n1 : first_n0;
+      wire [ORIGIN_WIDTH-1:0] start1 = origin - {{ROW_SHIFT{1'b0}}, first_n1};
+      assign start = (first_n1 > first_n0) ? start1 : start0;
     end else begin : g_lead_duplex
-      assign lead_n = first_n0;
+      assign start = start0;
     end
   endgenerate
 
-  wire [                 ORIGIN_WIDTH-1:0] origin = origin_s5[first_s5*ORIGIN_WIDTH+:ORIGIN_WIDTH];
-  wire [                 ORIGIN_WIDTH-1:0] start = origin - {{ROW_SHIFT{1'b0}}, lead_n};
-  wire                                     unused_start_low = &{1'b0, start[ROW_SHIFT-1:0]};
+  wire unused_start_low = &{1'b0, start[ROW_SHIFT-1:0]};
 
   reg  [                    ROW_SHIFT-1:0] row_prev_low_s6;
   reg  [                    HCE_LANES-1:0] sel_s6;

@@ -20,10 +20,10 @@ module hce_noise_checker (
 
   // verilog_format: off
   localparam int LANES        = HCE_NOISE_LANES;
-  localparam int NOISE_LAG    = 36;   // output clock m registered at E(m + 35), sampled one later
+  localparam int NOISE_LAG    = 37;   // output clock m registered at E(m + 36), sampled one later
   localparam int RESET_START  = 492;
   localparam int LOAD_DELAY   = 514;  // reseed sampled at E(p), block 0 loaded at E(p + 514)
-  localparam int LEVEL_DELAY  = 6;    // level sampled at E(x - 6) for the noise sampled at E(x)
+  localparam int LEVEL_DELAY  = 7;    // level sampled at E(x - 7) for the noise sampled at E(x)
   localparam int COUNT_WIDTH  = 11;
   localparam logic [30:0] MODULUS = '1;
   localparam logic [HCE_NOISE_WIDTH-1:0] MOST_NEGATIVE = {1'b1, {(HCE_NOISE_WIDTH - 1) {1'b0}}};

@@ -13,7 +13,7 @@ module tb_combiner;
 
   // Where each input of output clock m is registered, relative to E(m)
   localparam int YEdge = HCE_LATENCY - HCE_LAT_COMB;
-  localparam int NoiseEdge = HCE_LATENCY - 6;
+  localparam int NoiseEdge = HCE_LATENCY - 5;
   localparam int SettingVisible = 2;
   localparam int ClearVisible = 2;
 

@@ -1,10 +1,7 @@
-+incdir+rtl/include
-rtl/hce_farrow_delay.v
-rtl/hce_farrow_window.v
-rtl/hce_farrow_subfilter.v
-rtl/hce_farrow_horner.v
-rtl/hce_farrow_lane.v
-rtl/hce_farrow_bank.v
+// ============================================================================
+// files.f  Sources of the Farrow bank unit testbench
+// ============================================================================
+-f dv/unit/farrow_bank/rtl.f
 dv/checkers/hce_farrow_bank_checker.sv
 dv/checkers/hce_farrow_bank_bind.sv
 dv/unit/farrow_bank/tb_farrow_bank_model.c

@@ -15,7 +15,7 @@ module tb_noise;
   localparam int VALUES       = 2 * HCE_LANES;
   localparam int RUN_VALUES   = 1 << 20;
   localparam int RUN_CLOCKS   = RUN_VALUES / VALUES;
-  localparam int NOISE_LAG    = 35;            // noise of output clock m registered at E(m + 35)
+  localparam int NOISE_LAG    = 36;            // noise of output clock m registered at E(m + 36)
   localparam int RESET_START  = 492;
   localparam int START_DELAY  = 495;
   localparam int CANCEL       = 513;
@@ -113,7 +113,9 @@ module tb_noise;
   // U = 0) never occur in the random run, so these two units are also driven
   // directly.
   localparam longint MODULUS = 64'h7FFF_FFFF;
-  localparam int UNIT_DEPTH = 8;
+  localparam int MRG_DEPTH = 8;
+  localparam int GAUSS_DEPTH = 9;
+  localparam int UNIT_DEPTH = GAUSS_DEPTH;
   localparam int UNIT_VECTORS = 1200;
 
   logic [5*31-1:0] unit_history;
@@ -202,11 +204,13 @@ module tb_noise;
     int moduli = 0;
     for (int vector = 0; vector < UNIT_VECTORS + UNIT_DEPTH; vector++) begin
       @(negedge clk);
-      if (vector >= UNIT_DEPTH) begin
-        z = z_sent[vector-UNIT_DEPTH];
+      if (vector >= MRG_DEPTH && vector < UNIT_VECTORS + MRG_DEPTH) begin
+        if (unit_value !== want_value[vector-MRG_DEPTH])
+          $fatal(1, "MRG step: %h, expected %h", unit_value, want_value[vector-MRG_DEPTH]);
+      end
+      if (vector >= GAUSS_DEPTH) begin
+        z = z_sent[vector-GAUSS_DEPTH];
         want_g = tb_noise_magnitude(z);
-        if (unit_value !== want_value[vector-UNIT_DEPTH])
-          $fatal(1, "MRG step: %h, expected %h", unit_value, want_value[vector-UNIT_DEPTH]);
         if (unit_magnitude !== want_g || unit_sign !== z[63])
           $fatal(1, "transform of Z %h: G %0d, expected %0d", z, unit_magnitude, want_g);
       end
@@ -235,7 +239,7 @@ module tb_noise;
   // Clock count and checks
   // ==========================================================================
   // cycle is x from E(x) on. The outputs registered at E(x) belong to output
-  // clock x - 35 and are compared half a clock later.
+  // clock x - 36 and are compared half a clock later.
   longint cycle;
   int dump_file;
   longint dumped;

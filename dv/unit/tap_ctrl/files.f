@@ -2,8 +2,8 @@
 // files.f  Sources of the tap controller unit testbench
 // ============================================================================
 +incdir+rtl/include
+rtl/hce_csa.v
 rtl/hce_tap_pipe.v
-rtl/hce_tap_dsum.v
 rtl/hce_tap_split_add.v
 rtl/hce_tap_trig.v
 rtl/hce_tap_rotate.v
