@@ -634,3 +634,20 @@ address at one edge gives an undefined word. Arrays of more than 4,096 bits
 are built from fakeregfile_128x64 tiles (128 words of 64 bits), which needs
 DEPTH a multiple of 128 and WIDTH a multiple of 64, and smaller ones from
 flops.
+
+hce_csa
+-------
+
+hce_csa reduces ``INPUTS`` vectors of ``WIDTH`` bits to ``OUTPUTS`` vectors
+with the same sum, modulo 2^WIDTH or, with ``END_AROUND`` set, modulo
+2^WIDTH - 1. It is pure logic and is used by the Farrow bank, the combiner,
+the tap rotation and the noise source. Each level groups the vectors in
+threes from the lowest index, replaces every group by its sum and carry
+vectors and passes the one or two vectors left over, until no more than
+``OUTPUTS`` are left. The carry out of the top bit is dropped, or wrapped to
+bit 0 modulo 2^WIDTH - 1.
+
+Each level is an instance of its own that instantiates the next, so every
+level drives a vector of its own. An earlier form kept all levels in one
+vector, and the simulator's dataflow pass took minutes on a unit to break the
+false cycles between its bits.
