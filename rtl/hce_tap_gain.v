@@ -184,9 +184,6 @@ module hce_tap_gain (
   wire [HCE_LANES*AW-1:0] ramped_steps = {
     ramped_step3_q, ramped_step2, ramped_step1_q, times4(rec_step)
   };
-  wire [HCE_LANE_BITS-1:0] early_remain_lanes = -commit_lane_early;
-  wire [HCE_LANE_BITS:0] early_remain =
-      (commit_lane_early == 2'd0) ? HCE_LANES : {1'b0, early_remain_lanes};
   wire load_early = commit_early & rec_load_gain;
   wire ramped_early = running & ((|remain_q[RW-1:HCE_LANE_BITS+1]) |
       (remain_q[HCE_LANE_BITS-1:0] > commit_lane_early));
@@ -206,8 +203,14 @@ module hce_tap_gain (
     end
   end
 
+  // Entry of the lanes left after the commit lane, every lane after lane 0
   always @(posedge clk) begin
-    loop_value_q <= target_sum_q[early_remain*AW+:AW];
+    case (commit_lane_early)
+      2'd0:    loop_value_q <= target_sum_q[HCE_LANES*AW+:AW];
+      2'd1:    loop_value_q <= target_sum_q[(HCE_LANES-1)*AW+:AW];
+      2'd2:    loop_value_q <= target_sum_q[(HCE_LANES-2)*AW+:AW];
+      default: loop_value_q <= target_sum_q[(HCE_LANES-3)*AW+:AW];
+    endcase
   end
 
   wire [LW:0] low_sum = {1'b0, level_low_q} + {1'b0, loop_step_q[LW-1:0]};

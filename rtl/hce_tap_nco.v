@@ -155,9 +155,6 @@ module hce_tap_nco (
   wire [HCE_LANES*PW-1:0] commit_steps = {
     commit_step3_q, commit_step2, commit_step1_q, times4(next_freq_q)
   };
-  wire [HCE_LANE_BITS-1:0] early_remain_lanes = -commit_lane_early;
-  wire [HCE_LANE_BITS:0] early_remain =
-      (commit_lane_early == 2'd0) ? HCE_LANES : {1'b0, early_remain_lanes};
   wire [PW-1:0] run_freq = commit ? next_freq_q : freq_q;
 
   reg [PW-1:0] loop_step_q;
@@ -174,8 +171,14 @@ module hce_tap_nco (
     end
   end
 
+  // Entry of the lanes left after the commit lane, every lane after lane 0
   always @(posedge clk) begin
-    loop_value_q <= load_q[early_remain*PW+:PW];
+    case (commit_lane_early)
+      2'd0:    loop_value_q <= load_q[HCE_LANES*PW+:PW];
+      2'd1:    loop_value_q <= load_q[(HCE_LANES-1)*PW+:PW];
+      2'd2:    loop_value_q <= load_q[(HCE_LANES-2)*PW+:PW];
+      default: loop_value_q <= load_q[(HCE_LANES-3)*PW+:PW];
+    endcase
   end
 
   wire [LW:0] low_sum = {1'b0, phase_low_q} + {1'b0, loop_step_q[LW-1:0]};
