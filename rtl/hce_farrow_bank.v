@@ -73,7 +73,7 @@ module hce_farrow_bank #(
             .clk       (clk),
             .block     (block),
             .block_prev(block_prev),
-            .sel       (tc_sel[INDEX]),
+            .sel_early (tc_sel[INDEX]),
             .offset    (tc_offset[INDEX*HCE_OFFSET_SEL_WIDTH+:HCE_OFFSET_SEL_WIDTH]),
             .mu        (tc_mu[INDEX*HCE_MU_WIDTH+:HCE_MU_WIDTH]),
             .y         (y)

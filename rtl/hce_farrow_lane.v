@@ -8,7 +8,7 @@ module hce_farrow_lane #(
     clk,
     block,
     block_prev,
-    sel,
+    sel_early,
     offset,
     mu,
     y
@@ -38,7 +38,7 @@ module hce_farrow_lane #(
   input wire clk;
   input wire [INPUTS*HCE_BLOCK_WIDTH-1:0] block;
   input wire [INPUTS*HCE_BLOCK_WIDTH-1:0] block_prev;
-  input wire sel;
+  input wire sel_early;
   input wire [HCE_OFFSET_SEL_WIDTH-1:0] offset;
   input wire [U_WIDTH-1:0] mu;
   output wire [INPUTS*ELEMENT-1:0] y;
@@ -60,7 +60,8 @@ module hce_farrow_lane #(
   // u = mu - 32768 as a signed value is mu with its top bit inverted. The
   // chain register at each Horner step drives the I and Q products of input
   // 0, and every further input takes its own copy there, because each bit of
-  // u gates a whole row of partial products in every multiply it serves.
+  // u gates a whole row of partial products in every multiply it serves. The
+  // copies carry the keep attribute, or synthesis joins them to the chain.
   reg     [     U_WIDTH-1:0] u_q     [1:STAGE_Y-2];
   wire    [INPUTS*U_BUS-1:0] u_steps;
   integer                    stage;
@@ -79,7 +80,7 @@ module hce_farrow_lane #(
       assign u_steps[step*U_WIDTH+:U_WIDTH] = u_q[TAP];
 
       for (input_index = 1; input_index < INPUTS; input_index = input_index + 1) begin : g_copy
-        reg [U_WIDTH-1:0] u_copy_q;
+        (* keep *) reg [U_WIDTH-1:0] u_copy_q;
 
         always @(posedge clk) u_copy_q <= u_q[TAP-1];
 
@@ -91,8 +92,16 @@ module hce_farrow_lane #(
   // ==========================================================================
   // Datapath of each input
   // ==========================================================================
+  // The select arrives a clock ahead of the blocks. Each input registers its
+  // own copy, so that no register drives more than one block mux, and the
+  // keep attribute stops synthesis from joining the copies again.
   generate
     for (input_index = 0; input_index < INPUTS; input_index = input_index + 1) begin : g_input
+
+      // Block select copy
+      (* keep *) reg sel_copy;
+
+      always @(posedge clk) sel_copy <= sel_early;
 
       // Window and pair sums, stages 1 and 2
       wire [PAIR_BUS-1:0] sum_i_s2;
@@ -104,7 +113,7 @@ module hce_farrow_lane #(
           .clk       (clk),
           .block     (block[input_index*HCE_BLOCK_WIDTH+:HCE_BLOCK_WIDTH]),
           .block_prev(block_prev[input_index*HCE_BLOCK_WIDTH+:HCE_BLOCK_WIDTH]),
-          .sel       (sel),
+          .sel       (sel_copy),
           .offset    (offset),
           .sum_i_s2  (sum_i_s2),
           .diff_i_s2 (diff_i_s2),

@@ -120,7 +120,7 @@ module hce_tap_window #(
 
   hce_tap_pipe #(
       .WIDTH (HCE_LANES),
-      .STAGES(OUT_EDGE - SEL_EDGE)
+      .STAGES(OUT_EDGE - SEL_EDGE - 1)
   ) u_sel_pipe (
       .clk (clk),
       .din (sel_s6),

@@ -123,6 +123,11 @@ module hce_farrow_bank_checker #(
 
   wire filled = (clocks >= INPUT_FILL);
 
+  // The select leads the blocks by a clock
+  logic [LANES-1:0] sel_late;
+
+  always_ff @(posedge clk) sel_late <= tc_sel;
+
   // ==========================================================================
   // Per input and lane
   // ==========================================================================
@@ -156,10 +161,10 @@ module hce_farrow_bank_checker #(
         always_comb begin
           logic [HCE_BLOCK_WIDTH-1:0] chosen;
           offset_known   = !$isunknown(offset);
-          controls_known = !$isunknown({tc_sel[lane_index], offset, mu});
+          controls_known = !$isunknown({sel_late[lane_index], offset, mu});
           window_known   = controls_known && (offset <= OFFSET_MAX);
           y_known        = !$isunknown(y);
-          chosen         = tc_sel[lane_index] ? block_prev : block;
+          chosen         = sel_late[lane_index] ? block_prev : block;
           if (window_known) begin
             for (int position = 0; position < FARROW_TAPS; position++) begin
               if ($isunknown(chosen[(offset+position)*HCE_SAMPLE_WIDTH+:HCE_SAMPLE_WIDTH])) begin

@@ -45,7 +45,7 @@ module hce_tap_ctrl_checker #(
   localparam int APPLY_GAP = HCE_COMMIT_LEAD / HCE_LANES;
   localparam int PENDING_CLOCKS = 8;
   localparam int FILL_EDGES = HCE_LAT_ROW + HCE_LAT_MEM + HCE_LAT_FARROW;
-  localparam int SEL_DELAY = HCE_LAT_ROW + HCE_LAT_MEM - HCE_LAT_APPLY;
+  localparam int SEL_DELAY = HCE_LAT_ROW + HCE_LAT_MEM - HCE_LAT_APPLY - 1;
   localparam int ROW_DELAY = HCE_LAT_ROW - HCE_LAT_APPLY;
 
   // ==========================================================================

@@ -8,7 +8,7 @@ module hce_pnr_farrow_lane (
     clk,
     block,
     block_prev,
-    sel,
+    sel_early,
     offset,
     mu,
     y
@@ -24,7 +24,7 @@ module hce_pnr_farrow_lane (
   input wire clk;
   input wire [INPUTS*HCE_BLOCK_WIDTH-1:0] block;
   input wire [INPUTS*HCE_BLOCK_WIDTH-1:0] block_prev;
-  input wire sel;
+  input wire sel_early;
   input wire [HCE_OFFSET_SEL_WIDTH-1:0] offset;
   input wire [HCE_MU_WIDTH-1:0] mu;
   output wire [INPUTS*ELEMENT-1:0] y;
@@ -35,7 +35,7 @@ module hce_pnr_farrow_lane (
       .clk       (clk),
       .block     (block),
       .block_prev(block_prev),
-      .sel       (sel),
+      .sel_early (sel_early),
       .offset    (offset),
       .mu        (mu),
       .y         (y)

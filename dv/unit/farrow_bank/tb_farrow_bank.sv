@@ -96,6 +96,9 @@ module tb_farrow_bank;
   int checked;
   longint peak;
 
+  // The select of each clock is drawn and driven a clock ahead of its blocks
+  logic [LANES-1:0] sel_ahead;
+
   int mu_special[MU_SPECIALS] = '{0, 1, 32767, 32768, 65535};
 
   // Full-scale sample of the given sign
@@ -197,7 +200,7 @@ module tb_farrow_bank;
       // Controls per lane
       for (int lane = 0; lane < HCE_LANES; lane++) begin
         index = tap * HCE_LANES + lane;
-        sel[lane] = $urandom_range(1);
+        sel[lane] = int'(sel_ahead[index]);
         pick = $urandom_range(3);
         case (pick)
           0: offset[lane] = 0;
@@ -245,7 +248,7 @@ module tb_farrow_bank;
       next_block_prev[tap*BLOCK+:BLOCK] = block[1];
       for (int lane = 0; lane < HCE_LANES; lane++) begin
         index = tap * HCE_LANES + lane;
-        next_sel[index] = sel[lane][0];
+        next_sel[index] = 1'($urandom_range(1));
         next_offset[index*HCE_OFFSET_SEL_WIDTH+:HCE_OFFSET_SEL_WIDTH] =
             HCE_OFFSET_SEL_WIDTH'(offset[lane]);
         next_mu[index*HCE_MU_WIDTH+:HCE_MU_WIDTH] = HCE_MU_WIDTH'(mu[lane]);
@@ -263,6 +266,7 @@ module tb_farrow_bank;
     tc_sel         <= next_sel;
     tc_offset      <= next_offset;
     tc_mu          <= next_mu;
+    sel_ahead = next_sel;
     expected[cycle%RING] = outputs;
   endtask
 
@@ -341,6 +345,8 @@ module tb_farrow_bank;
     tc_mu = '0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
+    for (int index = 0; index < LANES; index++) sel_ahead[index] = 1'($urandom_range(1));
+    tc_sel <= sel_ahead;
 
     edge_count = 0;
     while (edge_count < CYCLES + LATENCY) begin

@@ -67,6 +67,15 @@ module tb_tap_ctrl;
   wire [COEF_BITS-1:0] array_coef;
   wire [TAPS-1:0] array_clamp;
 
+  // tc_sel leads the window offsets by a clock, so it is checked a clock late
+  logic [SEL_BITS-1:0] duplex_sel_late;
+  logic [SEL_BITS-1:0] array_sel_late;
+
+  always @(posedge clk) begin
+    duplex_sel_late <= duplex_sel;
+    array_sel_late  <= array_sel;
+  end
+
   hce_tap_ctrl #(
       .OUTPUTS(1)
   ) u_duplex (
@@ -320,11 +329,11 @@ module tb_tap_ctrl;
 
   always @(negedge clk) begin
     if (rst_n && edge_count >= 0) begin
-      check_build("duplex", duplex_model, duplex_row, duplex_sel, {
+      check_build("duplex", duplex_model, duplex_row, duplex_sel_late, {
                   {(OFFSET_BITS / 2) {1'b0}}, duplex_offset}, {{(MU_BITS / 2) {1'b0}}, duplex_mu}, {
                   {(COEF_BITS / 2) {1'b0}}, duplex_coef}, duplex_clamp, duplex_row_seen);
-      check_build("array", array_model, array_row, array_sel, array_offset, array_mu, array_coef,
-                  array_clamp, array_row_seen);
+      check_build("array", array_model, array_row, array_sel_late, array_offset, array_mu,
+                  array_coef, array_clamp, array_row_seen);
     end
   end
 
