@@ -402,11 +402,19 @@ because the outputs have their own offsets and fractions. Input i takes its
 blocks at ``[i * 12 * 1536 +: 12 * 1536]`` of ``mem_block`` and
 ``mem_block_prev`` and drives ``fb_y`` at ``[i * 48 * 36 +: 48 * 36]``.
 
-The bank takes its inputs at E(m + 11), selects each window, applies the
-subfilters and the Horner evaluation exactly as the interface specification
-defines, and registers ``fb_y`` (12 x 4 x 36, 18-bit I low, Q high) at
-E(m + 23). The window select is a 64-to-1 choice of position per window
-sample. Each lane holds one centered fraction chain for all its inputs.
+The bank takes ``tc_sel`` at E(m + 10) and its other inputs at E(m + 11),
+selects each window, applies the subfilters and the Horner evaluation exactly
+as the interface specification defines, and registers ``fb_y`` (12 x 4 x 36,
+18-bit I low, Q high) at E(m + 23). The window select is a 64-to-1 choice of
+position per window sample. Each lane holds one centered fraction chain for
+all its inputs.
+
+Each input of a lane registers its own copy of the lane's ``tc_sel`` bit at
+E(m + 11), beside the 1536 block muxes that it drives. A single register
+would otherwise drive the muxes of every input from the tap controller. The
+copies carry the ``keep`` attribute, because synthesis joins equal registers
+and would undo them. The fraction copies of the second input, described
+below, carry it too.
 
 The stages of a lane are listed in the following table.
 
@@ -448,19 +456,21 @@ The two-input lane (hce_pnr_farrow_lane) was synthesized alone at the ASAP7
 slow corner with
 ``make synth SYNTH_TOP=hce_pnr_farrow_lane SYNTH_F=dv/unit/farrow_bank/rtl.f
 SYNTH_SDC=syn/hce_unit.sdc SYNTH_UNITS=""``. It meets the 2,222 ps clock
-without relaxing it, and its worst path is the stage 4 row sum. The results
-are listed in the following table.
+without relaxing it, and its worst path is the stage 4 row sum. Both select
+copies and all 64 bits of the fraction copies are in the netlist, and every
+path from a select copy to the stage 1 window registers has at least 941 ps
+of slack. The results are listed in the following table.
 
 =====================================  ===========
 Figure                                 Value
 =====================================  ===========
-Worst slack, timing report             +380 ps
-Worst slack, layout estimate           +358 ps
-Worst slack, Horner steps              +636 ps
-Worst slack, border input              +711 ps
-Cells                                  35,854
-Registers                              4,876
-Area                                   5,269 um2
+Worst slack, timing report             +393 ps
+Worst slack, layout estimate           +345 ps
+Worst slack, Horner steps              +698 ps
+Worst slack, border input              +941 ps
+Cells                                  36,053
+Registers                              4,926
+Area                                   5,279 um2
 =====================================  ===========
 
 hce_combiner
