@@ -134,7 +134,6 @@ their time compares were split, and were not laid out again.
 | One sequencer branch not covered | 143 of 144 sequencer branches are hit (`make coverage`). |
 | Mutants M12 and M32 waived | Reset values that no reachable state reads (dv/mutants/waivers.tsv). |
 | Unit synthesis needs a flat file list | `make synth` does not follow a `-f` line inside `SYNTH_F`, so a layout wrapper synthesized alone with `SYNTH_F=pnr/units.f` stops with an error, and its sources must be listed in one flat file. |
-| Register copies do not survive synthesis | Synthesis joins equal registers, so copies written in the RTL to cut fan-out are merged back. |
 | Full-size synthesis needs about 14 GB | It took about 20 minutes on 8 cores at high effort, and was killed once for lack of memory beside other jobs. |
 
 ## Documents
