@@ -1151,6 +1151,782 @@ package hce_tests_hostpath_pkg;
   endclass
 
   // ==========================================================================
+  // stop_drain and stop_drain_random: stops while a group is fetched
+  // ==========================================================================
+  // Bank 0 is played, stopped stop_after clocks after its start and started
+  // again in the first clocks after the hold, link after link. The writes
+  // and reads of a chain go back to back, one of each a clock, so a stop
+  // can meet the fetch of a 12-record group in any of its clocks. Besides
+  // the model comparison, every response and every STATUS, SEQ_STATE,
+  // START_LO and staging read is predicted here from the acceptance clocks.
+  localparam bit [31:0] DRAIN_STATUS_MASK = (32'd1 << HCE_ST_LATE) | (32'd1 << HCE_ST_BUSY)
+                                          | (32'd1 << HCE_ST_PROG_ERR) | (32'd1 << HCE_ST_UNDERRUN)
+                                          | (32'd1 << HCE_ST_COMMIT) | (32'd1 << HCE_ST_BANK0_FREE)
+                                          | (32'd1 << HCE_ST_BANK1_FREE)
+                                          | (32'd1 << HCE_ST_PLAY_END);
+  localparam int DRAIN_STOP_OFFSETS = 21;
+
+  // Write in the first clock after the hold
+  localparam int DRAIN_ARM       = 0;
+  localparam int DRAIN_START     = 1;
+  localparam int DRAIN_STOP      = 2;
+  localparam int DRAIN_COMMIT    = 3;
+  localparam int DRAIN_STAGING   = 4;
+  localparam int DRAIN_RAM       = 5;
+  localparam int DRAIN_HOLD_STOP = 6;
+  localparam int DRAIN_KINDS     = 7;
+
+  function automatic string drain_kind_name(int kind);
+    case (kind)
+      DRAIN_ARM:       return "arm";
+      DRAIN_START:     return "unarmed start";
+      DRAIN_STOP:      return "second stop";
+      DRAIN_COMMIT:    return "host commit";
+      DRAIN_STAGING:   return "staging record";
+      DRAIN_RAM:       return "RAM word";
+      default:         return "arm after a stop in the hold";
+    endcase
+  endfunction
+
+  class hce_drain_link;
+    rand int stop_after;
+    rand int after_hold;
+    rand bit arm_bank1;
+    rand bit busy_fillers;
+    int      first_group_size;
+    longint  start_k;
+    longint  stop_k;
+    longint  after_k;
+    bit      running;
+
+    constraint c_stop {
+      stop_after inside {[0:DRAIN_STOP_OFFSETS - 1]};
+      stop_after dist {0 :/ 4, [1:3] :/ 30, [4:20] :/ 66};
+    }
+    constraint c_after {
+      after_hold inside {[0:DRAIN_KINDS - 1]};
+      after_hold dist {DRAIN_ARM :/ 35, DRAIN_START :/ 10, DRAIN_STOP :/ 10,
+                       DRAIN_COMMIT :/ 10, DRAIN_STAGING :/ 10, DRAIN_RAM :/ 10,
+                       DRAIN_HOLD_STOP :/ 15};
+    }
+    constraint c_bank1 {
+      arm_bank1 dist {0 :/ 70, 1 :/ 30};
+    }
+
+    function void set(int stop_after, int after_hold, bit arm_bank1 = 0);
+      this.stop_after = stop_after;
+      this.after_hold = after_hold;
+      this.arm_bank1 = arm_bank1;
+      busy_fillers = 0;
+    endfunction
+
+    function string describe();
+      return $sformatf("stop %0d clocks after the start, first group of %0d records, then %s",
+                       stop_after, first_group_size, drain_kind_name(after_hold));
+    endfunction
+  endclass
+
+  virtual class hce_drain_test extends hce_hostpath_test;
+    hce_scenario   scenario;
+    int            bank1_records;
+    hce_drain_link links[$];
+    hce_axi_item   slots[$];
+    string         roles[$];
+    int            slot_link[$];
+    hce_axi_item   reads[$];
+    longint        push_k;
+    int            hits[string];
+    int            placed[int];
+    int            placed_full[int];
+
+    // State of the specification, stepped one clock at a time
+    bit            spec_running;
+    longint        spec_start;
+    longint        spec_busy_until;
+    bit            spec_owned[2];
+    bit            spec_pending;
+    longint        spec_pending_time;
+    bit [31:0]     spec_commit_lo;
+    bit [31:0]     spec_commit_hi;
+    bit [31:0]     spec_flags;
+    bit            spec_flags_known;
+    bit            spec_started;
+    bit [31:0]     spec_staging[12][16];
+    bit            spec_staging_known;
+    bit            group_open[$];
+    longint        group_clock[$];
+    bit            group_late[$];
+    int unsigned   predicted_writes;
+    int unsigned   predicted_reads;
+
+    function new(string name, hce_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual function longint clock_limit();
+      return 200000;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Scenario
+    // ------------------------------------------------------------------------
+    // A stop can meet only groups 0 and 1. Group 2 and the closing group
+    // lie beyond every stop of a chain, so no bank ever ends.
+    task load_scenario(int size0, longint offset0, int size1, longint offset1, int size2);
+      hce_axi_item   items[$];
+      hce_play_group group;
+      scenario = new();
+      scenario.groups.push_back(make_group(size0, offset0));
+      scenario.groups.push_back(make_group(size1, offset1));
+      scenario.groups.push_back(make_group(size2, 4 * 400 + $urandom_range(3)));
+      group = make_group(1, 4 * 450 + $urandom_range(3));
+      group.last_scenario = 1;
+      scenario.groups.push_back(group);
+      scenario.chunk_groups.push_back(4);
+      load_chunk(scenario, 0, 0);
+
+      // A one-group chunk for bank 1, armed by some links
+      bank1_records = $urandom_range(12, 1);
+      group = make_group(bank1_records, 0);
+      group.last_scenario = 1;
+      seal(group);
+      fast.burst_wanted = 1;
+      foreach (group.records[index])
+        put_record(1, index, group.records[index], items);
+      settle_writes(items, "bank 1 chunk");
+      fast.burst_wanted = 0;
+      $display("scenario: groups of %0d, %0d and %0d records at %0d, %0d and %0d, bank 1 %0d records",
+               size0, size1, size2, offset0, offset1, scenario.groups[2].offset, bank1_records);
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Chain of writes
+    // ------------------------------------------------------------------------
+    function void add(bit [14:0] addr, bit [31:0] data, string role, int link);
+      slots.push_back(env.axi.push_write(addr, data));
+      roles.push_back(role);
+      slot_link.push_back(link);
+    endfunction
+
+    // Clock at which a slot will be accepted at the latest, for commit times
+    function longint slot_clock(int slot);
+      return push_k + 6 + slot;
+    endfunction
+
+    function bit [14:0] random_stage_addr();
+      return hce_stage_addr($urandom_range(11), $urandom_range(15));
+    endfunction
+
+    // Records of bank 1 past its chunk
+    function bit [14:0] spare_ram_addr();
+      return play_ram_addr(1, HCE_SCEN_BANK_RECORDS - 1, $urandom_range(15));
+    endfunction
+
+    // Command writes, refused in the hold and, but for the arm, refused
+    // or harmless outside it
+    function void add_command(int link, string role);
+      case ($urandom_range(6))
+        0: add(random_stage_addr(), $urandom, role, link);
+        1: add(spare_ram_addr(), $urandom, role, link);
+        2: add(HCE_REG_BANK0_ARM, ($urandom_range(1) == 1) ? 0 : 200, role, link);
+        3: add(HCE_REG_PLAY_CTRL, 1, role, link);
+        4: add(HCE_REG_COMMIT_CTRL, {20'd0, 12'($urandom)}, role, link);
+        5: add(HCE_REG_BANK1_ARM, bank1_records, role, link);
+        default: add(HCE_REG_BANK0_ARM, scenario.records(0), role, link);
+      endcase
+    endfunction
+
+    function void add_quiet(int link, string role);
+      case ($urandom_range(3))
+        0: add(HCE_REG_STATUS, 32'd1 << $urandom_range(10), role, link);
+        1: add(HCE_REG_COMMIT_CTRL, 32'h8000_0000, role, link);
+        default: add(HCE_REG_IRQ_EN, 32'($urandom) & 32'h0000_07FF, role, link);
+      endcase
+    endfunction
+
+    // Writes while the playback runs, before its stop
+    function void add_running(int link, bit busy_fillers);
+      if (!busy_fillers || $urandom_range(1) == 0) begin
+        add_quiet(link, "running");
+        return;
+      end
+      case ($urandom_range(4))
+        0: add(random_stage_addr(), $urandom, "running", link);
+        1: add(play_ram_addr(0, $urandom_range(scenario.records(0) - 1), $urandom_range(15)),
+               $urandom, "running", link);
+        2: add(HCE_REG_PLAY_CTRL, 1, "running", link);
+        3: add(HCE_REG_BANK0_ARM, 200, "running", link);
+        default: add(HCE_REG_COMMIT_CTRL, 32'h0000_0001, "running", link);
+      endcase
+    endfunction
+
+    // Fillers up to a clock, so that a pending commit has taken effect
+    // before the next start
+    function void fill_until(int link, longint clock);
+      while (slot_clock(slots.size()) - 4 <= clock)
+        add(HCE_REG_IRQ_EN, 32'($urandom) & 32'h0000_07FF, "wait", link);
+    endfunction
+
+    // One link: start, stop, hold, the write after the hold. The arm of
+    // the link is left out when the last link armed bank 0 after its hold.
+    function void add_link(int link, bit armed);
+      hce_drain_link item;
+      hce_tap_record record;
+      longint        time_value;
+      int            tap;
+      int            stop_slot;
+      int            second_stop;
+      item = links[link];
+      item.first_group_size = scenario.groups[0].size();
+      if (!armed)
+        add(HCE_REG_BANK0_ARM, scenario.records(0), "arm", link);
+      if (item.arm_bank1)
+        add(HCE_REG_BANK1_ARM, bank1_records, "arm bank 1", link);
+      if (item.stop_after == 0) begin
+        add(HCE_REG_PLAY_CTRL, (1 << HCE_PLAY_STOP) | 1, "start and stop", link);
+      end else begin
+        add(HCE_REG_PLAY_CTRL, 1, "start", link);
+        for (int index = 1; index < item.stop_after; index++)
+          add_running(link, item.busy_fillers);
+        add(HCE_REG_PLAY_CTRL, 1 << HCE_PLAY_STOP, "stop", link);
+      end
+      stop_slot = slots.size() - 1;
+
+      // Hold: commit time written at +13 and +14, a command write at +15
+      second_stop = (item.after_hold == DRAIN_HOLD_STOP) ? $urandom_range(PATH_STOP_BUSY - 1, 1)
+                                                          : 0;
+      time_value = 4 * slot_clock(stop_slot + PATH_STOP_BUSY + 1
+                                  + ((item.after_hold == DRAIN_STAGING) ? 16 : 0))
+                   + commit_lead + $urandom_range(40);
+      for (int after = 1; after < PATH_STOP_BUSY; after++) begin
+        if (item.stop_after == 0)
+          add(random_stage_addr(), $urandom, "after the stop", link);
+        else if (after == second_stop)
+          add(HCE_REG_PLAY_CTRL, 1 << HCE_PLAY_STOP, "stop in the hold", link);
+        else if (after == PATH_STOP_BUSY - 2 && item.after_hold inside {DRAIN_COMMIT, DRAIN_STAGING})
+          add(HCE_REG_COMMIT_LO, time_value[31:0], "hold", link);
+        else if (after == PATH_STOP_BUSY - 1 && item.after_hold inside {DRAIN_COMMIT, DRAIN_STAGING})
+          add(HCE_REG_COMMIT_HI, time_value[63:32], "hold", link);
+        else if ($urandom_range(1) == 0)
+          add_command(link, "hold");
+        else
+          add_quiet(link, "hold");
+      end
+      if (item.stop_after == 0)
+        add(random_stage_addr(), $urandom, "after the stop", link);
+      else
+        add_command(link, "last of the hold");
+
+      // First clock after the hold
+      case (item.after_hold)
+        DRAIN_ARM, DRAIN_HOLD_STOP: add(HCE_REG_BANK0_ARM, scenario.records(0), "after", link);
+        DRAIN_START: add(HCE_REG_PLAY_CTRL, 1, "after", link);
+        DRAIN_STOP: add(HCE_REG_PLAY_CTRL, 1 << HCE_PLAY_STOP, "after", link);
+        DRAIN_COMMIT: begin
+          add(HCE_REG_COMMIT_CTRL, {20'd0, 12'($urandom)}, "after", link);
+          fill_until(link, time_value / 4 + 1);
+        end
+        DRAIN_STAGING: begin
+          tap = $urandom_range(11);
+          record = play_fixed(tap);
+          add(hce_stage_addr(tap, HCE_W_CONTROL), record.word(HCE_W_CONTROL), "after", link);
+          for (int word = 1; word < 16; word++)
+            add(hce_stage_addr(tap, word), record.word(word), "staging", link);
+          add(HCE_REG_COMMIT_CTRL, 32'd1 << tap, "staged commit", link);
+          fill_until(link, time_value / 4 + 1);
+        end
+        default: add(play_ram_addr(0, 0, HCE_W_DELAY_LO), $urandom, "after", link);
+      endcase
+    endfunction
+
+    // Register reads, one a clock, alongside the writes
+    function void add_reads(int count);
+      bit [14:0] addr;
+      for (int index = 0; index < count; index++) begin
+        case ($urandom_range(19))
+          0, 1, 2, 3, 4, 5, 6, 7, 8: addr = HCE_REG_STATUS;
+          9, 10, 11, 12, 13, 14, 15: addr = HCE_REG_SEQ_STATE;
+          16: addr = HCE_REG_START_LO;
+          default: addr = random_stage_addr();
+        endcase
+        reads.push_back(env.axi.push_read(addr));
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Prediction from the specification
+    // ------------------------------------------------------------------------
+    function int refuse(int flag);
+      spec_flags[flag] = 1'b1;
+      return HCE_RESP_SLVERR;
+    endfunction
+
+    function bit command_write(bit [14:0] addr, bit [31:0] data);
+      if (addr == HCE_REG_COMMIT_CTRL)
+        return !data[31];
+      if (addr == HCE_REG_PLAY_CTRL)
+        return data[1:0] != 2'b00 && !data[HCE_PLAY_STOP];
+      return addr == HCE_REG_BANK0_ARM || addr == HCE_REG_BANK1_ARM || addr >= HCE_REG_SCEN_BASE
+             || (addr >= HCE_REG_STAGE_BASE && addr <= HCE_REG_STAGE_END);
+    endfunction
+
+    function void spec_play_start(longint k);
+      spec_running = 1;
+      spec_start = 4 * k;
+      spec_started = 1;
+      spec_clear_staging();
+      scenario.predict(spec_start, s_min);
+      group_open.delete();
+      group_clock.delete();
+      group_late.delete();
+      foreach (scenario.groups[index]) begin
+        group_open.push_back(1);
+        group_clock.push_back(scenario.groups[index].complete / 4);
+        group_late.push_back(scenario.groups[index].late);
+      end
+    endfunction
+
+    // A group completing inside the stop's lead is kept, the rest dropped
+    function void spec_stop(longint k);
+      if (spec_running) begin
+        spec_busy_until = k + PATH_STOP_BUSY;
+        foreach (scenario.groups[index])
+          if (group_open[index] && scenario.groups[index].complete >= 4 * k + commit_lead)
+            group_open[index] = 0;
+        spec_running = 0;
+        spec_clear_staging();
+      end
+      for (int bank = 0; bank < 2; bank++)
+        if (spec_owned[bank]) begin
+          spec_owned[bank] = 0;
+          spec_flags[play_free_bit(bank)] = 1'b1;
+        end
+    endfunction
+
+    // Reserved bits of a record word read as zero
+    function bit [31:0] record_word_mask(int word);
+      case (word)
+        HCE_W_CONTROL:                return 32'hC00F_017F;
+        HCE_W_DELAY_HI:               return 32'h001F_FFFF;
+        HCE_W_RAMP:                   return 32'h0000_FFFF;
+        HCE_W_OFFSET0, HCE_W_OFFSET1: return 32'h000F_FFFF;
+        default:                      return 32'hFFFF_FFFF;
+      endcase
+    endfunction
+
+    function void spec_clear_staging();
+      spec_staging_known = 1;
+      for (int tap = 0; tap < 12; tap++)
+        for (int word = 0; word < 16; word++)
+          spec_staging[tap][word] = '0;
+    endfunction
+
+    // Events of output clock k, ahead of the requests of k
+    function void spec_events(longint k);
+      foreach (group_open[index])
+        if (group_open[index] && group_clock[index] == k) begin
+          group_open[index] = 0;
+          spec_flags[group_late[index] ? HCE_ST_LATE : HCE_ST_COMMIT] = 1'b1;
+          scoreboard.check(index < scenario.groups.size() - 2,
+                           $sformatf("group %0d completes at clock %0d, inside the planned stops",
+                                     index, k));
+        end
+      if (spec_pending && spec_pending_time / 4 == k) begin
+        spec_pending = 0;
+        spec_flags[HCE_ST_COMMIT] = 1'b1;
+      end
+    endfunction
+
+    function int spec_write(longint k, bit [14:0] addr, bit [31:0] data);
+      longint time_value;
+      int     bank;
+      int     count;
+      int     record;
+      if (command_write(addr, data) && k <= spec_busy_until)
+        return refuse(HCE_ST_BUSY);
+      if (addr == HCE_REG_STATUS) begin
+        if (data == 32'h0000_07FF)
+          spec_flags_known = 1;
+        spec_flags &= ~data;
+        return HCE_RESP_OKAY;
+      end
+      if (addr == HCE_REG_COMMIT_LO)
+        spec_commit_lo = data;
+      if (addr == HCE_REG_COMMIT_HI)
+        spec_commit_hi = data;
+      if (addr == HCE_REG_PLAY_CTRL) begin
+        if (data[HCE_PLAY_STOP]) begin
+          spec_stop(k);
+          return HCE_RESP_OKAY;
+        end
+        if (data[1:0] == 2'b00)
+          return HCE_RESP_OKAY;
+        if (spec_running || !spec_owned[0])
+          return refuse(HCE_ST_PROG_ERR);
+        if (spec_pending)
+          return refuse(HCE_ST_BUSY);
+        scoreboard.check(data[0], "no arm for the trigger in a chain");
+        spec_play_start(k);
+        return HCE_RESP_OKAY;
+      end
+      if (addr == HCE_REG_BANK0_ARM || addr == HCE_REG_BANK1_ARM) begin
+        bank = (addr == HCE_REG_BANK1_ARM) ? 1 : 0;
+        count = data[7:0];
+        if (spec_owned[bank] || count == 0 || count > HCE_SCEN_BANK_RECORDS)
+          return refuse(HCE_ST_PROG_ERR);
+        if (!ram[HCE_SCEN_BANK_RECORDS * bank + count - 1][HCE_W_CONTROL][HCE_C_LAST_GROUP])
+          return refuse(HCE_ST_PROG_ERR);
+        spec_owned[bank] = 1;
+        return HCE_RESP_OKAY;
+      end
+      if (addr == HCE_REG_COMMIT_CTRL) begin
+        time_value = {spec_commit_hi, spec_commit_lo};
+        if (data[31]) begin
+          if (spec_pending && spec_pending_time >= 4 * k + commit_lead)
+            spec_pending = 0;
+          return HCE_RESP_OKAY;
+        end
+        if (spec_running)
+          return refuse(HCE_ST_PROG_ERR);
+        if (spec_pending)
+          return refuse(HCE_ST_BUSY);
+        if (time_value < 4 * k + commit_lead)
+          return refuse(HCE_ST_LATE);
+        spec_pending = 1;
+        spec_pending_time = time_value;
+        return HCE_RESP_OKAY;
+      end
+      if (addr >= HCE_REG_STAGE_BASE && addr <= HCE_REG_STAGE_END) begin
+        if (spec_running)
+          return refuse(HCE_ST_PROG_ERR);
+        spec_staging[(addr - HCE_REG_STAGE_BASE) / 'h40][(addr % 'h40) / 4]
+          = data & record_word_mask((addr % 'h40) / 4);
+        return HCE_RESP_OKAY;
+      end
+      if (addr >= HCE_REG_SCEN_BASE) begin
+        record = (addr - HCE_REG_SCEN_BASE) / 'h40;
+        if (spec_owned[record / HCE_SCEN_BANK_RECORDS])
+          return refuse(HCE_ST_PROG_ERR);
+        ram[record][(addr % 'h40) / 4] = data;
+        return HCE_RESP_OKAY;
+      end
+      return HCE_RESP_OKAY;
+    endfunction
+
+    function void spec_read(hce_axi_item item);
+      longint    k;
+      bit [31:0] expected;
+      k = item.accept_k;
+      predicted_reads++;
+      if (item.addr == HCE_REG_STATUS && spec_flags_known) begin
+        scoreboard.check(((item.rdata ^ spec_flags) & DRAIN_STATUS_MASK) == 0,
+                         $sformatf("STATUS read at clock %0d: 0x%03h, expected 0x%03h under 0x%03h",
+                                   k, item.rdata, spec_flags & DRAIN_STATUS_MASK,
+                                   DRAIN_STATUS_MASK));
+      end else if (item.addr == HCE_REG_SEQ_STATE) begin
+        expected = 0;
+        expected[HCE_SEQ_PENDING] = spec_pending;
+        expected[HCE_SEQ_RUNNING] = spec_running;
+        expected[HCE_SEQ_BANK0_SEQ] = spec_owned[0];
+        expected[HCE_SEQ_BANK0_SEQ + 1] = spec_owned[1];
+        scoreboard.check((item.rdata & PLAY_SEQ_MASK) == expected,
+                         $sformatf("SEQ_STATE read at clock %0d: 0x%02h, expected 0x%02h", k,
+                                   item.rdata & PLAY_SEQ_MASK, expected));
+      end else if (item.addr == HCE_REG_START_LO && spec_started) begin
+        scoreboard.check(item.rdata == spec_start[31:0],
+                         $sformatf("START_LO read at clock %0d: %0d, expected %0d", k, item.rdata,
+                                   spec_start[31:0]));
+      end else if (item.addr >= HCE_REG_STAGE_BASE && item.addr <= HCE_REG_STAGE_END
+                   && spec_staging_known && !spec_running && k > spec_busy_until) begin
+        expected = spec_staging[(item.addr - HCE_REG_STAGE_BASE) / 'h40][(item.addr % 'h40) / 4];
+        scoreboard.check(item.rdata == expected,
+                         $sformatf("staging read of 0x%04h at clock %0d: 0x%08h, expected 0x%08h",
+                                   item.addr, k, item.rdata, expected));
+      end else begin
+        predicted_reads--;
+      end
+    endfunction
+
+    // Every write and read of the chain in acceptance order, events first
+    task predict_chain();
+      hce_axi_item write_at_clock[longint];
+      hce_axi_item read_at_clock[longint];
+      int          slot_at_clock[longint];
+      longint      first;
+      longint      last;
+      int          expected;
+      first = slots[0].accept_k;
+      last = first;
+      foreach (slots[index]) begin
+        if (slots[index].abandoned || !slots[index].accepted) begin
+          scoreboard.check(0, $sformatf("chain write %0d (%s) completed", index, roles[index]));
+          continue;
+        end
+        write_at_clock[slots[index].accept_k] = slots[index];
+        slot_at_clock[slots[index].accept_k] = index;
+        if (slots[index].accept_k > last)
+          last = slots[index].accept_k;
+      end
+      foreach (reads[index]) begin
+        if (reads[index].abandoned || !reads[index].accepted)
+          continue;
+        read_at_clock[reads[index].accept_k] = reads[index];
+        if (reads[index].accept_k < first)
+          first = reads[index].accept_k;
+        if (reads[index].accept_k > last)
+          last = reads[index].accept_k;
+      end
+
+      for (longint k = first; k <= last; k++) begin
+        spec_events(k);
+        if (write_at_clock.exists(k)) begin
+          expected = spec_write(k, write_at_clock[k].addr, write_at_clock[k].data);
+          predicted_writes++;
+          scoreboard.check(int'(write_at_clock[k].resp) == expected,
+                           $sformatf("%s write 0x%08h to 0x%04h at clock %0d of link %0d (%s): response %0d, expected %0d",
+                                     roles[slot_at_clock[k]], write_at_clock[k].data,
+                                     write_at_clock[k].addr, k, slot_link[slot_at_clock[k]],
+                                     links[slot_link[slot_at_clock[k]]].describe(),
+                                     write_at_clock[k].resp, expected));
+        end
+        if (read_at_clock.exists(k))
+          spec_read(read_at_clock[k]);
+      end
+    endtask
+
+    // Placement of each link as planned
+    function void count_links();
+      string role;
+      foreach (slots[index]) begin
+        role = roles[index];
+        if (role == "start" || role == "start and stop") begin
+          links[slot_link[index]].start_k = slots[index].accept_k;
+          links[slot_link[index]].running = slots[index].resp == PATH_OKAY
+                                            || role == "start and stop";
+        end
+        if (role == "stop" || role == "start and stop")
+          links[slot_link[index]].stop_k = slots[index].accept_k;
+        if (role == "after")
+          links[slot_link[index]].after_k = slots[index].accept_k;
+      end
+      foreach (links[index]) begin
+        if (!links[index].running
+            || links[index].stop_k - links[index].start_k != links[index].stop_after
+            || links[index].after_k - links[index].stop_k != PATH_STOP_BUSY + 1) begin
+          $display("link %0d not placed: start %0d, stop %0d, write after the hold %0d", index,
+                   links[index].start_k, links[index].stop_k, links[index].after_k);
+          continue;
+        end
+        hits[$sformatf("%0d %0d", links[index].stop_after, links[index].after_hold)]++;
+        placed[links[index].stop_after]++;
+        if (links[index].first_group_size == 12)
+          placed_full[links[index].stop_after]++;
+      end
+    endfunction
+
+    // Scenario RAM words written by the chain read back as predicted
+    task check_chain_ram();
+      hce_axi_item item;
+      int          record;
+      foreach (slots[index]) begin
+        if (slots[index].addr < HCE_REG_SCEN_BASE || slots[index].resp != PATH_OKAY)
+          continue;
+        record = (slots[index].addr - HCE_REG_SCEN_BASE) / 'h40;
+        read(slots[index].addr, item);
+        scoreboard.check(item.rdata == ram[record][(slots[index].addr % 'h40) / 4],
+                         $sformatf("RAM word 0x%04h written at clock %0d reads 0x%08h", slots[index].addr,
+                                   slots[index].accept_k, item.rdata));
+      end
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Chain
+    // ------------------------------------------------------------------------
+    task run_chain(hce_drain_link chain[$]);
+      bit armed;
+      wait_applied();
+      clocks(40);
+      write_ok(HCE_REG_COMMIT_LO, 0);
+      write_ok(HCE_REG_COMMIT_HI, 0);
+      spec_commit_lo = 0;
+      spec_commit_hi = 0;
+      spec_running = 0;
+      spec_pending = 0;
+      spec_owned[0] = 0;
+      spec_owned[1] = 0;
+      spec_busy_until = -1000;
+      spec_flags = 0;
+      spec_flags_known = 0;
+      spec_started = 0;
+      spec_staging_known = 0;
+      group_open.delete();
+      links = chain;
+      slots.delete();
+      roles.delete();
+      slot_link.delete();
+      reads.delete();
+
+      fast.burst_wanted = 1;
+      push_k = now();
+      $display("%s: chain of %0d links pushed at clock %0d (%0t)", name, links.size(), push_k, $time);
+      add(HCE_REG_STATUS, 32'h0000_07FF, "clear", 0);
+      foreach (links[index]) begin
+        add_link(index, armed);
+        armed = links[index].after_hold inside {DRAIN_ARM, DRAIN_HOLD_STOP};
+      end
+      add(HCE_REG_PLAY_CTRL, 1 << HCE_PLAY_STOP, "closing stop", links.size() - 1);
+      add_reads(slots.size() + 8);
+      foreach (slots[index])
+        wait_item(slots[index]);
+      foreach (reads[index])
+        wait_item(reads[index]);
+      fast.burst_wanted = 0;
+
+      predict_chain();
+      count_links();
+      check_chain_ram();
+      if (spec_pending) begin
+        pending_time = spec_pending_time;
+        wait_applied();
+      end
+      forget_staging();
+      clear_flags('1);
+    endtask
+
+    function void report_placement();
+      string text;
+      text = "";
+      for (int offset = 0; offset < DRAIN_STOP_OFFSETS; offset++)
+        text = {text, $sformatf(" %0d:%0d/%0d", offset, placed.exists(offset) ? placed[offset] : 0,
+                                placed_full.exists(offset) ? placed_full[offset] : 0)};
+      $display("%s: links placed by stop offset (all/first group of 12):%s", name, text);
+      $display("%s: %0d writes and %0d reads predicted", name, predicted_writes, predicted_reads);
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // stop_drain: directed stops one to three clocks after a start
+  // ==========================================================================
+  // The first group holds 12 records. Every link is followed by each kind
+  // of write in the first clock after the hold, and the chain also covers
+  // a late first group and a one-record group ahead of a 12-record one.
+  class hce_test_stop_drain extends hce_drain_test;
+    function new(hce_env env);
+      super.new("stop_drain", env);
+    endfunction
+
+    task directed_chain(int offsets[$], int kinds[$]);
+      hce_drain_link chain[$];
+      hce_drain_link link;
+      foreach (offsets[index])
+        foreach (kinds[kind]) begin
+          link = new();
+          link.set(offsets[index], kinds[kind], (index + kind) % 3 == 0);
+          chain.push_back(link);
+        end
+      run_chain(chain);
+    endtask
+
+    task body();
+      int all_kinds[$];
+      int sweep[$];
+      int offsets[$];
+      int kinds[$];
+      read_play_config();
+      tones_both();
+      for (int kind = 0; kind < DRAIN_KINDS; kind++)
+        all_kinds.push_back(kind);
+      for (int offset = 0; offset < DRAIN_STOP_OFFSETS; offset++)
+        sweep.push_back(offset);
+
+      // First group of 12 in time, 12 more after it
+      load_scenario(12, s_min + $urandom_range(12), 12, 2 * s_min + 20 + $urandom_range(20), 12);
+      offsets = '{1, 2, 3};
+      directed_chain(offsets, all_kinds);
+      kinds = '{DRAIN_ARM};
+      directed_chain(sweep, kinds);
+
+      // First group of 12 late, completing at the first limit
+      load_scenario(12, s_min - 4 - $urandom_range(60), 12, 2 * s_min + $urandom_range(40), 1);
+      offsets = '{1, 2, 3, 16, 17, 18, 19, 20};
+      kinds = '{DRAIN_ARM, DRAIN_HOLD_STOP};
+      directed_chain(offsets, kinds);
+
+      // A one-record group, whose fetch ends at once, ahead of a 12-record one
+      load_scenario(1, s_min + $urandom_range(20), 12, 2 * s_min + $urandom_range(40), 12);
+      offsets = '{1, 2, 3, 4, 5, 6, 7, 8};
+      kinds = '{DRAIN_ARM, DRAIN_STOP};
+      directed_chain(offsets, kinds);
+
+      report_placement();
+      foreach (all_kinds[kind])
+        for (int offset = 1; offset <= 3; offset++)
+          scoreboard.check(hits.exists($sformatf("%0d %0d", offset, kind)),
+                           $sformatf("stop %0d clocks after a start, then %s, placed", offset,
+                                     drain_kind_name(kind)));
+      foreach (sweep[offset])
+        scoreboard.check(placed_full.exists(offset),
+                         $sformatf("stop %0d clocks after the start of a 12-record group placed",
+                                   offset));
+      finish_path_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // stop_drain_random: random groups, stop offsets and writes after the hold
+  // ==========================================================================
+  class hce_test_stop_drain_random extends hce_drain_test;
+    function new(hce_env env);
+      super.new("stop_drain_random", env);
+    endfunction
+
+    task random_chain(int length, int offsets[$]);
+      hce_drain_link chain[$];
+      hce_drain_link link;
+      for (int index = 0; index < length; index++) begin
+        link = new();
+        if (!link.randomize())
+          $fatal(1, "link randomize failed");
+        if (index < offsets.size())
+          link.stop_after = offsets[index];
+        chain.push_back(link);
+      end
+      run_chain(chain);
+    endtask
+
+    function int group_size();
+      return ($urandom_range(2) == 0) ? 12 : $urandom_range(12, 1);
+    endfunction
+
+    task body();
+      int sweep[$];
+      int none[$];
+      read_play_config();
+      tones_both();
+      for (int offset = 0; offset < DRAIN_STOP_OFFSETS; offset++)
+        sweep.push_back(offset);
+      sweep.shuffle();
+
+      // Every offset with a first group of 12, then random groups
+      load_scenario(12, s_min - 40 + $urandom_range(60), group_size(),
+                    2 * s_min + $urandom_range(60), group_size());
+      random_chain(DRAIN_STOP_OFFSETS, sweep);
+      for (int round = 0; round < 6; round++) begin
+        load_scenario(group_size(), s_min - 60 + $urandom_range(100), group_size(),
+                      2 * s_min - 60 + $urandom_range(120), group_size());
+        random_chain(16, none);
+      end
+
+      report_placement();
+      foreach (sweep[index])
+        scoreboard.check(placed_full.exists(sweep[index]),
+                         $sformatf("stop %0d clocks after the start of a 12-record group placed",
+                                   sweep[index]));
+      finish_path_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
   function automatic hce_test_base hce_make_hostpath_test(string name, hce_env env);
@@ -1162,6 +1938,8 @@ package hce_tests_hostpath_pkg;
     hce_test_host_stress    host_stress;
     hce_test_stop_late      stop_late;
     hce_test_stop_hold      stop_hold;
+    hce_test_stop_drain     stop_drain;
+    hce_test_stop_drain_random stop_drain_random;
     case (name)
       "arm_last_group": begin
         arm_last_group = new(env);
@@ -1194,6 +1972,14 @@ package hce_tests_hostpath_pkg;
       "stop_hold": begin
         stop_hold = new(env);
         return stop_hold;
+      end
+      "stop_drain": begin
+        stop_drain = new(env);
+        return stop_drain;
+      end
+      "stop_drain_random": begin
+        stop_drain_random = new(env);
+        return stop_drain_random;
       end
       default: return null;
     endcase
