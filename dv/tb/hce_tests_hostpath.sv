@@ -1542,6 +1542,7 @@ package hce_tests_hostpath_pkg;
       int     bank;
       int     count;
       int     record;
+      int     word;
       if (command_write(addr, data) && k <= spec_busy_until)
         return refuse(HCE_ST_BUSY);
       if (addr == HCE_REG_STATUS) begin
@@ -1599,8 +1600,8 @@ package hce_tests_hostpath_pkg;
       if (addr >= HCE_REG_STAGE_BASE && addr <= HCE_REG_STAGE_END) begin
         if (spec_running)
           return refuse(HCE_ST_PROG_ERR);
-        spec_staging[(addr - HCE_REG_STAGE_BASE) / 'h40][(addr % 'h40) / 4]
-          = data & record_word_mask((addr % 'h40) / 4);
+        word = (addr % 'h40) / 4;
+        spec_staging[(addr - HCE_REG_STAGE_BASE) / 'h40][word] = data & record_word_mask(word);
         return HCE_RESP_OKAY;
       end
       if (addr >= HCE_REG_SCEN_BASE) begin
