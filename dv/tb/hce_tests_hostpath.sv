@@ -1833,6 +1833,7 @@ package hce_tests_hostpath_pkg;
       int sweep[$];
       int offsets[$];
       int kinds[$];
+      int completion;
       read_play_config();
       tones_both();
       for (int kind = 0; kind < DRAIN_KINDS; kind++)
@@ -1846,6 +1847,14 @@ package hce_tests_hostpath_pkg;
       directed_chain(offsets, all_kinds);
       kinds = '{DRAIN_ARM};
       directed_chain(sweep, kinds);
+
+      // Stops around the completion of the first group, while the second
+      // 12-record group may be fetched
+      completion = int'(scenario.groups[0].offset / 4);
+      offsets.delete();
+      for (int offset = completion - 2; offset <= completion + 3; offset++)
+        offsets.push_back(offset);
+      directed_chain(offsets, kinds);
 
       // First group of 12 late, completing at the first limit
       load_scenario(12, s_min - 4 - $urandom_range(60), 12, 2 * s_min + $urandom_range(40), 1);
@@ -1868,6 +1877,10 @@ package hce_tests_hostpath_pkg;
       foreach (sweep[offset])
         scoreboard.check(placed_full.exists(offset),
                          $sformatf("stop %0d clocks after the start of a 12-record group placed",
+                                   offset));
+      for (int offset = completion - 2; offset <= completion + 3; offset++)
+        scoreboard.check(hits.exists($sformatf("%0d %0d", offset, DRAIN_ARM)),
+                         $sformatf("stop %0d clocks after the start, around the first group, placed",
                                    offset));
       finish_path_checks();
     endtask
