@@ -17,6 +17,7 @@ module hce_noise_gauss (
   // verilog_format: off
   localparam U_WIDTH     = 63;
   localparam LZ_WIDTH    = 6;
+  localparam INNER_WIDTH = 3;
   localparam SEG_BITS    = HCE_NOISE_SEGMENT_BITS;
   localparam POS_BITS    = HCE_NOISE_POSITION_BITS;
   localparam TT_WIDTH    = POS_BITS + 1;
@@ -33,6 +34,14 @@ module hce_noise_gauss (
   localparam BASE_WIDTH  = Y_WIDTH + FLOOR;
   localparam HALF        = 16;
   localparam G_WIDTH     = HCE_NOISE_G_WIDTH;
+  localparam BYTES       = 8;
+  localparam HIGH_BYTES  = 2;
+  localparam LOW_BYTES   = BYTES - HIGH_BYTES;
+  localparam HIGH_BITS   = 8 * HIGH_BYTES;
+  localparam LOW_BITS    = 8 * LOW_BYTES;
+  localparam KEPT_BITS   = SEG_BITS + POS_BITS;
+  localparam WINDOW_LOW  = KEPT_BITS + 1;
+  localparam WINDOW_BITS = KEPT_BITS + 7;   // kept bits below any leading one of a byte
   // verilog_format: on
 
   input wire clk;
@@ -41,63 +50,119 @@ module hce_noise_gauss (
   output reg [G_WIDTH-1:0] magnitude;
   output reg sign;
 
-  // Leading zeros by bytes of U with a one appended, so U = 0 gives 63. The
-  // count is a byte choice and a count inside the byte rather than a 63-deep
-  // priority chain, to fit one clock.
-  function [LZ_WIDTH-1:0] leading_zeros;
-    input [U_WIDTH-1:0] word;
-    reg [U_WIDTH:0] padded;
-    reg [2:0] top_byte;
-    reg [2:0] inner;
-    reg [7:0] byte_value;
+  // Leading zeros inside one byte, 0 for a zero byte
+  function [INNER_WIDTH-1:0] byte_zeros;
+    input [7:0] byte_value;
+    reg [INNER_WIDTH-1:0] inner;
     integer index;
     begin
-      padded   = {word, 1'b1};
-      top_byte = 3'd0;
-      for (index = 0; index < 8; index = index + 1) begin
-        if (padded[8*index+:8] != 8'd0) top_byte = 3'd7 - index[2:0];
-      end
-      byte_value = padded[8*(7-top_byte)+:8];
       inner = 3'd0;
       for (index = 0; index < 8; index = index + 1) begin
         if (byte_value[index]) inner = 3'd7 - index[2:0];
       end
-      leading_zeros = {top_byte, inner};
+      byte_zeros = inner;
     end
   endfunction
 
   // ==========================================================================
-  // Stage 1: Z = X + Y 2^32, both upper halves
+  // Stage 1: Z = X + Y 2^32, byte flags and leading zeros of each byte
   // ==========================================================================
   // The 32-bit add is a carry select on two 16-bit halves. The choice is
   // registered and made in stage 2, so that the synthesis cannot merge the
-  // halves back into one carry chain.
+  // halves back into one carry chain. U with a one appended is searched as 8
+  // bytes, so U = 0 gives 63 leading zeros, and the two top bytes are searched
+  // for both upper halves.
   wire [31:0] x_high = lcg[63:32];
   wire [HALF:0] z_low = {1'b0, x_high[HALF-1:0]} + {1'b0, mrg[HALF-1:0]};
   wire [HALF-1:0] z_high_0 = x_high[31:HALF] + {1'b0, mrg[30:HALF]};
   wire [HALF-1:0] z_high_1 = x_high[31:HALF] + {1'b0, mrg[30:HALF]} + 1'b1;
 
+  wire [LOW_BITS-1:0] low_padded = {z_low[HALF-2:0], lcg[31:0], 1'b1};
+  wire [HIGH_BITS-1:0] high_padded_0 = {z_high_0[HALF-2:0], z_low[HALF-1]};
+  wire [HIGH_BITS-1:0] high_padded_1 = {z_high_1[HALF-2:0], z_low[HALF-1]};
+
+  reg [HIGH_BYTES-1:0] high_flags_0;
+  reg [HIGH_BYTES-1:0] high_flags_1;
+  reg [INNER_WIDTH*HIGH_BYTES-1:0] high_zeros_0;
+  reg [INNER_WIDTH*HIGH_BYTES-1:0] high_zeros_1;
+  reg [LOW_BYTES-1:0] low_flags;
+  reg [INNER_WIDTH*LOW_BYTES-1:0] low_zeros;
+  integer search_byte;
+
+  always @(*) begin
+    for (search_byte = 0; search_byte < HIGH_BYTES; search_byte = search_byte + 1) begin
+      high_flags_0[search_byte] = |high_padded_0[8*search_byte+:8];
+      high_flags_1[search_byte] = |high_padded_1[8*search_byte+:8];
+      high_zeros_0[INNER_WIDTH*search_byte+:INNER_WIDTH] =
+          byte_zeros(high_padded_0[8*search_byte+:8]);
+      high_zeros_1[INNER_WIDTH*search_byte+:INNER_WIDTH] =
+          byte_zeros(high_padded_1[8*search_byte+:8]);
+    end
+    for (search_byte = 0; search_byte < LOW_BYTES; search_byte = search_byte + 1) begin
+      low_flags[search_byte] = |low_padded[8*search_byte+:8];
+      low_zeros[INNER_WIDTH*search_byte+:INNER_WIDTH] = byte_zeros(low_padded[8*search_byte+:8]);
+    end
+  end
+
   reg [HALF-1:0] z_high_0_s1;
   reg [HALF-1:0] z_high_1_s1;
   reg z_carry_s1;
   reg [HALF+31:0] z_low_s1;
+  reg [HIGH_BYTES-1:0] high_flags_0_s1;
+  reg [HIGH_BYTES-1:0] high_flags_1_s1;
+  reg [INNER_WIDTH*HIGH_BYTES-1:0] high_zeros_0_s1;
+  reg [INNER_WIDTH*HIGH_BYTES-1:0] high_zeros_1_s1;
+  reg [LOW_BYTES-1:0] low_flags_s1;
+  reg [INNER_WIDTH*LOW_BYTES-1:0] low_zeros_s1;
 
   always @(posedge clk) begin
-    z_high_0_s1 <= z_high_0;
-    z_high_1_s1 <= z_high_1;
-    z_carry_s1  <= z_low[HALF];
-    z_low_s1    <= {z_low[HALF-1:0], lcg[31:0]};
+    z_high_0_s1     <= z_high_0;
+    z_high_1_s1     <= z_high_1;
+    z_carry_s1      <= z_low[HALF];
+    z_low_s1        <= {z_low[HALF-1:0], lcg[31:0]};
+    high_flags_0_s1 <= high_flags_0;
+    high_flags_1_s1 <= high_flags_1;
+    high_zeros_0_s1 <= high_zeros_0;
+    high_zeros_1_s1 <= high_zeros_1;
+    low_flags_s1    <= low_flags;
+    low_zeros_s1    <= low_zeros;
   end
 
   // ==========================================================================
   // Stage 2: leading zeros of U and the bits below the leading one
   // ==========================================================================
-  // Only the segment and position bits are kept, the rest of U is dropped.
+  // The bits below the leading one are taken from a window of the first
+  // non-zero byte, which is then shifted by the zeros inside that byte. Only
+  // the segment and position bits are kept, the rest of U is dropped.
   wire [63:0] z = {z_carry_s1 ? z_high_1_s1 : z_high_0_s1, z_low_s1};
   wire [U_WIDTH-1:0] u = z[U_WIDTH-1:0];
-  wire [LZ_WIDTH-1:0] zeros = leading_zeros(u);
+  wire [BYTES-1:0] flags = {z_carry_s1 ? high_flags_1_s1 : high_flags_0_s1, low_flags_s1};
+  wire [INNER_WIDTH*BYTES-1:0] inner_zeros = {
+    z_carry_s1 ? high_zeros_1_s1 : high_zeros_0_s1, low_zeros_s1
+  };
+  wire [U_WIDTH+WINDOW_LOW-1:0] u_extended = {u, {WINDOW_LOW{1'b0}}};
+
+  reg [BYTES-1:0] first;
+  reg [INNER_WIDTH-1:0] top_byte;
+  reg [INNER_WIDTH-1:0] first_zeros;
+  reg [WINDOW_BITS-1:0] window;
+  integer pick_byte;
+
+  always @(*) begin
+    top_byte = {INNER_WIDTH{1'b0}};
+    first_zeros = {INNER_WIDTH{1'b0}};
+    window = {WINDOW_BITS{1'b0}};
+    for (pick_byte = 0; pick_byte < BYTES; pick_byte = pick_byte + 1) begin
+      first[pick_byte] = flags[pick_byte] & ~|(flags >> (pick_byte + 1));
+      top_byte = top_byte | ({INNER_WIDTH{first[pick_byte]}} & (3'd7 - pick_byte[2:0]));
+      first_zeros = first_zeros |
+          ({INNER_WIDTH{first[pick_byte]}} & inner_zeros[INNER_WIDTH*pick_byte+:INNER_WIDTH]);
+      window = window | ({WINDOW_BITS{first[pick_byte]}} & u_extended[8*pick_byte+:WINDOW_BITS]);
+    end
+  end
+
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [U_WIDTH-1:0] aligned = u << zeros;
+  wire [WINDOW_BITS-1:0] aligned = window << first_zeros;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [LZ_WIDTH-1:0] zeros_s2;
@@ -106,9 +171,9 @@ module hce_noise_gauss (
   reg sign_s2;
 
   always @(posedge clk) begin
-    zeros_s2    <= zeros;
-    segment_s2  <= aligned[U_WIDTH-2-:SEG_BITS];
-    position_s2 <= aligned[U_WIDTH-2-SEG_BITS-:POS_BITS];
+    zeros_s2    <= {top_byte, first_zeros};
+    segment_s2  <= aligned[WINDOW_BITS-1-:SEG_BITS];
+    position_s2 <= aligned[WINDOW_BITS-1-SEG_BITS-:POS_BITS];
     sign_s2     <= z[63];
   end
 

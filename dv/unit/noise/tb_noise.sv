@@ -120,7 +120,8 @@ module tb_noise;
 
   logic [5*31-1:0] unit_history;
   logic [30:0] unit_value;
-  logic [63:0] unit_z;
+  logic [63:0] unit_lcg;
+  logic [30:0] unit_mrg;
   logic [HCE_NOISE_G_WIDTH-1:0] unit_magnitude;
   logic unit_sign;
 
@@ -136,8 +137,8 @@ module tb_noise;
 
   hce_noise_gauss u_gauss_unit (
       .clk      (clk),
-      .lcg      (unit_z),
-      .mrg      (31'd0),
+      .lcg      (unit_lcg),
+      .mrg      (unit_mrg),
       .magnitude(unit_magnitude),
       .sign     (unit_sign)
   );
@@ -202,6 +203,7 @@ module tb_noise;
     int want_g;
     int carries = 0;
     int moduli = 0;
+    int z_carries = 0;
     for (int vector = 0; vector < UNIT_VECTORS + UNIT_DEPTH; vector++) begin
       @(negedge clk);
       if (vector >= MRG_DEPTH && vector < UNIT_VECTORS + MRG_DEPTH) begin
@@ -223,16 +225,24 @@ module tb_noise;
         endcase
         unit_history = history_for(target);
         want_value[vector] = 31'(target);
-        unit_z = z_for(vector);
-        z_sent[vector] = unit_z;
+        // Z is split into X and Y 2^32 at random, so the carry into the
+        // upper half takes both values for every leading zero count
+        z = z_for(vector);
+        unit_mrg = 31'($urandom());
+        unit_lcg = z - {1'b0, unit_mrg, 32'd0};
+        z_sent[vector] = z;
       end
       if (u_mrg_unit.sum_s5[31]) carries++;
+      if (u_gauss_unit.z_carry_s1) z_carries++;
       if (u_mrg_unit.wrap_zero_s6) moduli++;
     end
     if (carries == 0 || moduli == 0)
       $fatal(1, "MRG corners missed: %0d end-around carries, %0d at the modulus", carries, moduli);
-    $display("unit checks: %0d MRG sums (%0d end-around carries, %0d at the modulus), %0d transforms",
-             UNIT_VECTORS, carries, moduli, UNIT_VECTORS);
+    if (z_carries == 0) $fatal(1, "transform corner missed: no carry into the upper half of Z");
+    $display("unit checks: %0d MRG sums (%0d end-around carries, %0d at the modulus)",
+             UNIT_VECTORS, carries, moduli);
+    $display("unit checks: %0d transforms (%0d with a carry into Z bit 48)", UNIT_VECTORS,
+             z_carries);
   endtask
 
   // ==========================================================================
