@@ -561,6 +561,17 @@ modulo 2^40 and reduced with C0 2^14 + C1 tt before the last add. Each MRG
 lane keeps its own copy of the five history values and each scale lane its own
 copy of the level.
 
+The leading-zero search of U (Z without its sign bit, with a one appended) is
+split between the first two transform stages. Stage 1 flags each non-zero byte
+and counts the zeros inside each byte. The two top bytes depend on the carry
+select of the upper half of Z, so they are searched for both upper halves.
+Stage 2 uses the registered carry to choose the upper half and the flags and
+counts of the two top bytes, then picks the first non-zero byte. A 25-bit
+window of U that starts below that byte is shifted by the count inside the
+byte, which leaves the segment and position bits at its top. The carry
+therefore passes one 2:1 select, the byte pick and the window shift, rather
+than the whole search.
+
 The stages of one lane are listed in the following table. The step engines
 of the restart use the same step modules.
 
@@ -579,9 +590,10 @@ LCG step     1      shifted terms and constant, carry-save reduction to 2
              2      add of bits 21 to 0
              3      add of bits 42 to 22
              4      add of bits 63 to 43, ring value or loaded value
-Transform    1      Z = X + Y 2^32, low half and both upper halves
-             2      upper half chosen, leading zeros of U, bits below the
-                    leading one
+Transform    1      Z = X + Y 2^32, low half and both upper halves, byte
+                    flags and leading zeros inside each byte of U
+             2      upper half chosen, first non-zero byte, leading zeros of
+                    U, bits below the leading one
              3      table entry
              4      rows of C2 tt and C1 tt, carry-save reduction to 6
              5      carry-save reduction to 2
