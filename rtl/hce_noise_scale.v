@@ -28,6 +28,7 @@ module hce_noise_scale (
   localparam SHIFT_BASE    = 19;   // 20 - E for E = 0, one bit kept for rounding
   localparam SHIFT_MIN     = SHIFT_BASE - 15;
   localparam SHIFTED_WIDTH = PRODUCT_WIDTH - SHIFT_MIN;
+  localparam STEP_WIDTH    = E_WIDTH;   // shift past SHIFT_MIN, 15 - E
   localparam KEEP_WIDTH    = HCE_NOISE_WIDTH;
   localparam MAG_WIDTH     = HCE_NOISE_WIDTH - 1;
   localparam [HCE_NOISE_WIDTH-1:0] MAG_MAX = {1'b0, {MAG_WIDTH{1'b1}}};
@@ -112,14 +113,16 @@ module hce_noise_scale (
   wire [HIGH_WIDTH-1:0] high_sum = high_a_s2 + high_b_s2 +
       {{(HIGH_WIDTH - 1) {1'b0}}, low_s2[LOW_WIDTH]};
 
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [PRODUCT_WIDTH-1:0] product_s3;
-  reg [E_WIDTH-1:0] exponent_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [STEP_WIDTH-1:0] step_s3;
   reg sign_s3;
 
   always @(posedge clk) begin
-    product_s3  <= {high_sum, low_s2[LOW_WIDTH-1:0]};
-    exponent_s3 <= exponent_s2;
-    sign_s3     <= sign_s2;
+    product_s3 <= {high_sum, low_s2[LOW_WIDTH-1:0]};
+    step_s3    <= ~exponent_s2;
+    sign_s3    <= sign_s2;
   end
 
   // ==========================================================================
@@ -128,9 +131,15 @@ module hce_noise_scale (
   // rnd(P, 20 - E) is floor((floor(P / 2^(19 - E)) + 1) / 2), so the shift
   // comes first. The rounded value exceeds 2^23 - 1 exactly when the shifted
   // value is 2^24 - 1 or more.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PRODUCT_WIDTH-1:0] shifted = product_s3 >> (SHIFT_BASE - exponent_s3);
-  /* verilator lint_on UNUSEDSIGNAL */
+  //
+  // The shift by 15 - E is built as four steps, each selected by one
+  // registered bit of 15 - E. The exponent then drives 32 selects a bit and
+  // no decoder, which keeps its nets short in a large layout.
+  wire [SHIFTED_WIDTH-1:0] shift_0 = product_s3[PRODUCT_WIDTH-1:SHIFT_MIN];
+  wire [SHIFTED_WIDTH-1:0] shift_1 = step_s3[0] ? shift_0 >> 1 : shift_0;
+  wire [SHIFTED_WIDTH-1:0] shift_2 = step_s3[1] ? shift_1 >> 2 : shift_1;
+  wire [SHIFTED_WIDTH-1:0] shift_4 = step_s3[2] ? shift_2 >> 4 : shift_2;
+  wire [SHIFTED_WIDTH-1:0] shifted = step_s3[3] ? shift_4 >> 8 : shift_4;
 
   reg [KEEP_WIDTH-1:0] shifted_s4;
   reg saturate_s4;
