@@ -605,8 +605,8 @@ Transform    1      Z = X + Y 2^32, low half and both upper halves, byte
 Scale        0      copy of NOISE_LEVEL
              1      G M as 16 rows, carry-save reduction to 2
              2      add of bits 17 to 0
-             3      add of bits 35 to 18 with the low carry
-             4      shift by 19 - E, saturation test
+             3      add of bits 35 to 18 with the low carry, 15 - E
+             4      shift by 19 - E in four steps, saturation test
              5      rounding, sign, saturation and start mask
 ===========  =====  ============================================================
 
@@ -617,23 +617,31 @@ E(x + 5). NOISE_LEVEL passes one shared register in hce_noise before the
 lane copies. This matches the ninth transform stage, so that a level write
 still reaches the DAC words given by the interface specification.
 
+The shift of the scale is a fixed shift by 4 followed by four steps of 1, 2,
+4 and 8 bits, each selected by one bit of 15 - E registered in stage 3. Each
+of these bits drives 32 selects, and no decoder of E is built.
+
 The unit synthesized alone at the ASAP7 slow corner (``make synth`` with
-``SYNTH_TOP=hce_noise``, ``SYNTH_UNITS=""``, ``SYNTH_THREADS=2`` and
-``syn/hce_unit.sdc``) meets the 2,222 ps clock in the timing report and by the
-layout estimate, without relaxing it. The worst internal path is transform
-stage 2, from the registered carry of Z to the position bits, and the worst
+``SYNTH_TOP=hce_noise``, ``SYNTH_F`` a flat list of the unit's sources,
+``SYNTH_UNITS=""``, ``SYNTH_THREADS=2`` and ``syn/hce_unit.sdc``) meets the
+2,222 ps clock in the timing report and by the layout estimate, without
+relaxing it. The worst internal path is the add of C1 tt in transform stage 6,
+which synthesis builds as a ripple chain of 48 cells because the unit has the
+time for it. Transform stage 2 is no longer among the worst paths. The worst
 path from a port is the reseed input into the restart engine. The results are
 listed in the following table.
 
 =====================================  ===========
 Figure                                 Value
 =====================================  ===========
-Worst slack, timing report             +191 ps
-Worst slack, from or to a port         +1,116 ps
-Worst slack, layout estimate           +303 ps
-Cells                                  109,687
-Registers                              20,060
-Area                                   16,449 um2
+Worst slack, timing report             +276 ps
+Worst slack, transform stage 2         +701 ps
+Worst slack, scale stage 4             +1,233 ps
+Worst slack, from or to a port         +940 ps
+Worst slack, layout estimate           +312 ps
+Cells                                  110,242
+Registers                              20,288
+Area                                   16,573 um2
 =====================================  ===========
 
 hce_ram_1r1w
