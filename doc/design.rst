@@ -619,17 +619,16 @@ still reaches the DAC words given by the interface specification.
 
 The shift of the scale is a fixed shift by 4 followed by four steps of 1, 2,
 4 and 8 bits, each selected by one bit of 15 - E registered in stage 3. Each
-of these bits drives 32 selects, and no decoder of E is built.
+of these bits drives 32 selects, so E needs no decoder.
 
 The unit synthesized alone at the ASAP7 slow corner (``make synth`` with
 ``SYNTH_TOP=hce_noise``, ``SYNTH_F`` a flat list of the unit's sources,
 ``SYNTH_UNITS=""``, ``SYNTH_THREADS=2`` and ``syn/hce_unit.sdc``) meets the
 2,222 ps clock in the timing report and by the layout estimate, without
 relaxing it. The worst internal path is the add of C1 tt in transform stage 6,
-which synthesis builds as a ripple chain of 48 cells because the unit has the
-time for it. Transform stage 2 is no longer among the worst paths. The worst
-path from a port is the reseed input into the restart engine. The results are
-listed in the following table.
+which synthesis builds as a ripple chain of 48 cells. Transform stage 2 is no
+longer among the worst paths. The worst path from a port is the reseed input
+into the restart engine. The results are listed in the following table.
 
 =====================================  ===========
 Figure                                 Value
@@ -643,6 +642,27 @@ Cells                                  110,242
 Registers                              20,288
 Area                                   16,573 um2
 =====================================  ===========
+
+The unit was laid out alone with ``make pnr-noise PNR_CORES=2``, which routes
+it, signs it off at the WC and BC corners and checks the routed netlist for
+equivalence with the RTL. The worst setup path at WC is the last add of the
+restart engine's LCG step. The results are listed in the following table.
+
+=====================================  ===================
+Figure                                 Value
+=====================================  ===================
+Die                                    187 x 187 um
+Cells                                  124,871
+Worst setup slack, WC                  +382 ps
+Worst hold slack, WC                   +46 ps
+Worst setup slack, BC                  +1,315 ps
+Worst hold slack, BC                   +4 ps
+Reset recovery and removal, WC         +1,083 ps, +201 ps
+Reset recovery and removal, BC         +1,499 ps, +97 ps
+Routing violations                     0
+Routed nets                            149,634 of 149,634
+Equivalence with the RTL               equal
+=====================================  ===================
 
 hce_ram_1r1w
 ------------
