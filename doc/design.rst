@@ -571,6 +571,17 @@ modulo 2^40 and reduced with C0 2^14 + C1 tt before the last add. Each MRG
 lane keeps its own copy of the five history values and each scale lane its own
 copy of the level.
 
+The leading-zero search of U (Z without its sign bit, with a one appended) is
+split between the first two transform stages. Stage 1 flags each non-zero byte
+and counts the zeros inside each byte. The two top bytes depend on the carry
+select of the upper half of Z, so they are searched for both upper halves.
+Stage 2 uses the registered carry to choose the upper half and the flags and
+counts of the two top bytes, then picks the first non-zero byte. A 25-bit
+window of U that starts below that byte is shifted by the count inside the
+byte, which leaves the segment and position bits at its top. The carry
+therefore passes one 2:1 select, the byte pick and the window shift, rather
+than the whole search.
+
 The stages of one lane are listed in the following table. The step engines
 of the restart use the same step modules.
 
@@ -589,9 +600,10 @@ LCG step     1      shifted terms and constant, carry-save reduction to 2
              2      add of bits 21 to 0
              3      add of bits 42 to 22
              4      add of bits 63 to 43, ring value or loaded value
-Transform    1      Z = X + Y 2^32, low half and both upper halves
-             2      upper half chosen, leading zeros of U, bits below the
-                    leading one
+Transform    1      Z = X + Y 2^32, low half and both upper halves, byte
+                    flags and leading zeros inside each byte of U
+             2      upper half chosen, first non-zero byte, leading zeros of
+                    U, bits below the leading one
              3      table entry
              4      rows of C2 tt and C1 tt, carry-save reduction to 6
              5      carry-save reduction to 2
@@ -603,8 +615,8 @@ Transform    1      Z = X + Y 2^32, low half and both upper halves
 Scale        0      copy of NOISE_LEVEL
              1      G M as 16 rows, carry-save reduction to 2
              2      add of bits 17 to 0
-             3      add of bits 35 to 18 with the low carry
-             4      shift by 19 - E, saturation test
+             3      add of bits 35 to 18 with the low carry, 15 - E
+             4      shift by 19 - E in four steps, saturation test
              5      rounding, sign, saturation and start mask
 ===========  =====  ============================================================
 
@@ -615,24 +627,52 @@ E(x + 5). NOISE_LEVEL passes one shared register in hce_noise before the
 lane copies. This matches the ninth transform stage, so that a level write
 still reaches the DAC words given by the interface specification.
 
+The shift of the scale is a fixed shift by 4 followed by four steps of 1, 2,
+4 and 8 bits, each selected by one bit of 15 - E registered in stage 3. Each
+of these bits drives 32 selects, so E needs no decoder.
+
 The unit synthesized alone at the ASAP7 slow corner (``make synth`` with
-``SYNTH_TOP=hce_noise``, ``SYNTH_UNITS=""``, ``SYNTH_THREADS=2`` and
-``syn/hce_unit.sdc``) meets the 2,222 ps clock in the timing report and by the
-layout estimate, without relaxing it. The worst internal path is transform
-stage 2, from the registered carry of Z to the position bits, and the worst
-path from a port is the reseed input into the restart engine. The results are
-listed in the following table.
+``SYNTH_TOP=hce_noise``, ``SYNTH_F`` a flat list of the unit's sources,
+``SYNTH_UNITS=""``, ``SYNTH_THREADS=2`` and ``syn/hce_unit.sdc``) meets the
+2,222 ps clock in the timing report and by the layout estimate, without
+relaxing it. The worst internal path is the add of C1 tt in transform stage 6,
+which synthesis builds as a ripple chain of 48 cells. Transform stage 2 is no
+longer among the worst paths. The worst path from a port is the reseed input
+into the restart engine. The results are listed in the following table.
 
 =====================================  ===========
 Figure                                 Value
 =====================================  ===========
-Worst slack, timing report             +191 ps
-Worst slack, from or to a port         +1,116 ps
-Worst slack, layout estimate           +303 ps
-Cells                                  109,687
-Registers                              20,060
-Area                                   16,449 um2
+Worst slack, timing report             +276 ps
+Worst slack, transform stage 2         +701 ps
+Worst slack, scale stage 4             +1,233 ps
+Worst slack, from or to a port         +940 ps
+Worst slack, layout estimate           +312 ps
+Cells                                  110,242
+Registers                              20,288
+Area                                   16,573 um2
 =====================================  ===========
+
+The unit was laid out alone with ``make pnr-noise PNR_CORES=2``, which routes
+it, signs it off at the WC and BC corners and checks the routed netlist for
+equivalence with the RTL. The worst setup path at WC is the last add of the
+restart engine's LCG step. The results are listed in the following table.
+
+=====================================  ===================
+Figure                                 Value
+=====================================  ===================
+Die                                    187 x 187 um
+Cells                                  124,871
+Worst setup slack, WC                  +382 ps
+Worst hold slack, WC                   +46 ps
+Worst setup slack, BC                  +1,315 ps
+Worst hold slack, BC                   +4 ps
+Reset recovery and removal, WC         +1,083 ps, +201 ps
+Reset recovery and removal, BC         +1,499 ps, +97 ps
+Routing violations                     0
+Routed nets                            149,634 of 149,634
+Equivalence with the RTL               equal
+=====================================  ===================
 
 hce_ram_1r1w
 ------------
