@@ -253,9 +253,12 @@ The commit pulse and lane reach every tap through a wide fan-out, so they only
 select among finished sums. For the delay accumulator with state A (lane 0 of
 clock m), old rate R and new rate R', lane k under commit lane j is A + k R
 for k < j and A + j R + (k - j) R' from j onwards. No delay sum is formed in
-one clock. Each is summed from A(m - 1) over two clocks, the low 24 bits and
-their carry in clock m - 1 and the rest with the clamp in clock m, with the
-upper bits of A(m - 1) stepped by one either way in advance. Between commits
+one clock. Each is summed from A(m - 1) over two clocks. Clock m - 1 adds the
+low 24 bits and, for both carries out of them, the next 12 bits, and it
+decides for both carries whether the upper bits step up, step down or clamp.
+Clock m only selects by the registered carry, among the upper bits of
+A(m - 1) stepped by one either way in advance, so the loop has no adder in
+the clock that closes it. Between commits
 A(m) = A(m - 1) + 4 R, and a sum that clamps after two steps in one
 direction clamps exactly where their total does.
 
@@ -265,9 +268,11 @@ A(m - 1) + P(j) with P(j) = j R + (8 - j) R' in the clock after a commit,
 whose sum starts from A(m) in the commit clock. The ten lane sums of clock m
 are registered at E(m + 3) as A(m - 1) + 4 R plus their step, and the next
 clock only selects among them. The old lanes of the clock after a commit are
-summed from A(m - 2) with the sixteen steps V(j) + k R', and the commit lane
-only chooses among their registered low parts, so that it selects no step
-before an adder.
+summed from A(m - 2) with the sixteen steps V(j) + k R'. The lane delays drop
+the low 24 bits, so only the carries of the sixteen low parts are registered.
+In the next clock the commit lane chooses one carry and one step, whose next
+12 bits are added for both carries, and the third clock selects by the
+carry.
 
 A commit that loads a delay D gives D + d R' instead, and one whose A + j R
 clamps restarts from the bound that was hit, which gives the bound plus d R'.
@@ -311,10 +316,11 @@ The delay path is registered as listed in the following table.
 ==========  ====================================================================
 Edge        Registered
 ==========  ====================================================================
-E(m + 1)    low parts of the old lanes after a commit, from A(m - 1)
+E(m + 1)    low carries of the old lanes after a commit, from A(m - 1)
 E(m + 2)    ``seq_apply`` and ``seq_apply_lane``, in hce_seq, low parts of the
-            loop and lane sums from A(m - 1), the old lane low parts chosen
-            by the previous commit lane
+            loop and lane sums from A(m - 1) with their middle parts and
+            upper step flags for both carries, the old lane carries and
+            middle parts chosen by the previous commit lane
 E(m + 3)    accumulator, predicted clamp flags, the ten lane sums, commit lane
             and load selects, Array offsets of each lane
 E(m + 4)    lane delays and lane clamp flags

@@ -446,8 +446,9 @@ module hce_tap_accum #(
   // ==========================================================================
   // Two-clock sums of the accumulator
   // ==========================================================================
-  // A(c + 1) is summed from A(c - 1): the low part and its carry in clock
-  // c - 1, the high part with the clamp in clock c. Between commits this is
+  // A(c + 1) is summed from A(c - 1). Clock c - 1 adds the low part and the
+  // middle part for both carries out of it, and clock c picks the middle by
+  // the carry and steps or clamps the upper part. Between commits this is
   // A(c - 1) + 8 R, which clamps exactly where two steps of 4 R do, because
   // both steps move the same way. The same sums from A(c - 2) predict
   // whether A(c) + j * R clamps. Commits are at least 16 clocks apart, so
@@ -495,8 +496,7 @@ module hce_tap_accum #(
   wire [FAR_COUNT*DW-1:0] far_sum;
   wire [FAR_COUNT-1:0] far_out;
 
-  // Shared high part of A(c - 1), with the upper bits already stepped by one
-  // either way, so that the second clock adds only the step width
+  // Shared upper part of A(c - 1), already stepped by one either way
   reg [STEP_HIGH-1:0] far_middle_q;
   reg [UPPER-1:0] far_upper_q;
   reg [UPPER-1:0] far_upper_inc_q;
@@ -504,7 +504,10 @@ module hce_tap_accum #(
   reg far_upper_ones_q;
   reg far_upper_zero_q;
 
+  wire [STEP_HIGH-1:0] delay_middle = delay_q[UPPER_LSB-1:LOW];
   wire [UPPER-1:0] upper = delay_q[DW-1:UPPER_LSB];
+  wire upper_ones = &upper;
+  wire upper_zero = ~(|upper);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -515,44 +518,69 @@ module hce_tap_accum #(
       far_upper_ones_q <= 1'b0;
       far_upper_zero_q <= 1'b1;
     end else begin
-      far_middle_q     <= delay_q[UPPER_LSB-1:LOW];
+      far_middle_q     <= delay_middle;
       far_upper_q      <= upper;
       far_upper_inc_q  <= upper + 1'b1;
       far_upper_dec_q  <= upper - 1'b1;
-      far_upper_ones_q <= &upper;
-      far_upper_zero_q <= ~(|upper);
+      far_upper_ones_q <= upper_ones;
+      far_upper_zero_q <= upper_zero;
     end
   end
 
+  // The middle part and the step or clamp of the upper part are decided for
+  // both low carries in the first clock, so that the second clock has no
+  // adder on the loop and only selects by the registered carry.
   genvar s;
   generate
     for (s = 0; s < FAR_COUNT; s = s + 1) begin : g_far
       wire [SW-1:0] step = far_steps[s*SW+:SW];
+      wire negative = step[SW-1];
+      wire [STEP_HIGH:0] middle0 = {1'b0, delay_middle} + {1'b0, step[SW-1:LOW]};
+      wire [STEP_HIGH:0] middle1 = {1'b0, delay_middle} + {1'b0, step[SW-1:LOW]} + 1'b1;
+      wire [1:0] up = {middle1[STEP_HIGH], middle0[STEP_HIGH]} & {2{~negative}};
+      wire [1:0] down = ~{middle1[STEP_HIGH], middle0[STEP_HIGH]} & {2{negative}};
+
       reg [LOW:0] low_q;
-      reg [STEP_HIGH-1:0] step_high_q;
+      reg [STEP_HIGH-1:0] middle0_q;
+      reg [STEP_HIGH-1:0] middle1_q;
+      reg [1:0] up_q;
+      reg [1:0] down_q;
+      reg [1:0] over_q;
+      reg [1:0] under_q;
 
       // Reset, so that the first sums after reset hold the accumulator at zero
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          low_q       <= {(LOW + 1) {1'b0}};
-          step_high_q <= {STEP_HIGH{1'b0}};
+          low_q     <= {(LOW + 1) {1'b0}};
+          middle0_q <= {STEP_HIGH{1'b0}};
+          middle1_q <= {STEP_HIGH{1'b0}};
+          up_q      <= 2'b00;
+          down_q    <= 2'b00;
+          over_q    <= 2'b00;
+          under_q   <= 2'b00;
         end else begin
-          low_q       <= {1'b0, delay_q[LOW-1:0]} + {1'b0, step[LOW-1:0]};
-          step_high_q <= step[SW-1:LOW];
+          low_q     <= {1'b0, delay_q[LOW-1:0]} + {1'b0, step[LOW-1:0]};
+          middle0_q <= middle0[STEP_HIGH-1:0];
+          middle1_q <= middle1[STEP_HIGH-1:0];
+          up_q      <= up;
+          down_q    <= down;
+          over_q    <= up & {2{upper_ones}};
+          under_q   <= down & {2{upper_zero}};
         end
       end
 
-      wire [STEP_HIGH:0] middle = {1'b0, far_middle_q} + {1'b0, step_high_q}
-          + {{STEP_HIGH{1'b0}}, low_q[LOW]};
-      wire negative = step_high_q[STEP_HIGH-1];
-      wire up = middle[STEP_HIGH] & ~negative;
-      wire down = ~middle[STEP_HIGH] & negative;
-      wire over = up & far_upper_ones_q;
-      wire under = down & far_upper_zero_q;
-      wire [UPPER-1:0] upper_sum = up ? far_upper_inc_q : (down ? far_upper_dec_q : far_upper_q);
+      // Second clock
+      wire carry = low_q[LOW];
+      wire [STEP_HIGH-1:0] middle_sum = carry ? middle1_q : middle0_q;
+      wire up_sum = carry ? up_q[1] : up_q[0];
+      wire down_sum = carry ? down_q[1] : down_q[0];
+      wire over = carry ? over_q[1] : over_q[0];
+      wire under = carry ? under_q[1] : under_q[0];
+      wire [UPPER-1:0] upper_sum = up_sum ? far_upper_inc_q :
+          (down_sum ? far_upper_dec_q : far_upper_q);
 
       assign far_sum[s*DW+:DW] = over ? DELAY_MAX :
-          (under ? {DW{1'b0}} : {upper_sum, middle[STEP_HIGH-1:0], low_q[LOW-1:0]});
+          (under ? {DW{1'b0}} : {upper_sum, middle_sum, low_q[LOW-1:0]});
       assign far_out[s] = over | under;
     end
   endgenerate
@@ -690,67 +718,84 @@ module hce_tap_accum #(
   endgenerate
 
   // The old lanes of the clock after a commit are A(m - 2) + W(j, k), over
-  // three clocks: all sixteen low parts, then the choice by the commit lane,
-  // then the high part from the base of two clocks before.
-  reg [HCE_LANES*(LOW+1)-1:0] after_low_q;
-  reg [HCE_LANES*STEP_HIGH-1:0] after_step_high_q;
-  reg [STEP_HIGH-1:0] after_middle_q;
+  // three clocks: all sixteen low carries, then all sixteen middle parts for
+  // both carries with the choice by the commit lane, then the choice by the
+  // carry. Only bits from FRAC_DROP up are kept, and FRAC_DROP equals LOW, so
+  // the low part leaves nothing but its carry.
   reg [UPPER-1:0] after_upper_q;
   reg [UPPER-1:0] after_upper_inc_q;
   reg [UPPER-1:0] after_upper_dec_q;
-  reg after_upper_ones_q;
-  reg after_upper_zero_q;
   wire [HCE_LANES*POS_WIDTH-1:0] after_sum;
   wire [HCE_LANES-1:0] after_sum_out;
 
   always @(posedge clk) begin
-    after_middle_q     <= far_middle_q;
-    after_upper_q      <= far_upper_q;
-    after_upper_inc_q  <= far_upper_inc_q;
-    after_upper_dec_q  <= far_upper_dec_q;
-    after_upper_ones_q <= far_upper_ones_q;
-    after_upper_zero_q <= far_upper_zero_q;
+    after_upper_q     <= far_upper_q;
+    after_upper_inc_q <= far_upper_inc_q;
+    after_upper_dec_q <= far_upper_dec_q;
   end
 
   genvar k;
   generate
     for (k = 0; k < HCE_LANES; k = k + 1) begin : g_after_sum
       wire [HCE_LANES*SW-1:0] steps = after_lane_steps[k*HCE_LANES*SW+:HCE_LANES*SW];
-      wire [HCE_LANES*(LOW+1)-1:0] lows;
+      wire [HCE_LANES-1:0] carries;
+      wire [HCE_LANES*STEP_HIGH-1:0] middles0;
+      wire [HCE_LANES*STEP_HIGH-1:0] middles1;
+      wire [HCE_LANES*2-1:0] ups;
+      wire [HCE_LANES*2-1:0] downs;
 
+      // far_middle_q holds the middle part of A(m - 2) in the clock after the
+      // low carries
       for (j = 0; j < HCE_LANES; j = j + 1) begin : g_first
-        reg [LOW:0] low_q;
+        wire [SW-1:0] step = steps[j*SW+:SW];
+        wire [LOW:0] low = {1'b0, delay_q[LOW-1:0]} + {1'b0, step[LOW-1:0]};
+        wire negative = step[SW-1];
+        wire [STEP_HIGH:0] middle0 = {1'b0, far_middle_q} + {1'b0, step[SW-1:LOW]};
+        wire [STEP_HIGH:0] middle1 = {1'b0, far_middle_q} + {1'b0, step[SW-1:LOW]} + 1'b1;
+        reg low_carry_q;
 
         always @(posedge clk) begin
-          low_q <= {1'b0, delay_q[LOW-1:0]} + {1'b0, steps[j*SW+:LOW]};
+          low_carry_q <= low[LOW];
         end
 
-        assign lows[j*(LOW+1)+:LOW+1] = low_q;
+        assign carries[j] = low_carry_q;
+        assign middles0[j*STEP_HIGH+:STEP_HIGH] = middle0[STEP_HIGH-1:0];
+        assign middles1[j*STEP_HIGH+:STEP_HIGH] = middle1[STEP_HIGH-1:0];
+        assign ups[j*2+:2] = {middle1[STEP_HIGH], middle0[STEP_HIGH]} & {2{~negative}};
+        assign downs[j*2+:2] = ~{middle1[STEP_HIGH], middle0[STEP_HIGH]} & {2{negative}};
       end
 
-      wire [SW-1:0] step = steps[commit_lane*SW+:SW];
-      wire unused_step_low = &{1'b0, step[LOW-1:0]};
+      wire [1:0] up = ups[commit_lane*2+:2];
+      wire [1:0] down = downs[commit_lane*2+:2];
+
+      reg carry_q;
+      reg [STEP_HIGH-1:0] middle0_q;
+      reg [STEP_HIGH-1:0] middle1_q;
+      reg [1:0] up_q;
+      reg [1:0] down_q;
+      reg [1:0] over_q;
+      reg [1:0] under_q;
 
       always @(posedge clk) begin
-        after_low_q[k*(LOW+1)+:LOW+1]         <= lows[commit_lane*(LOW+1)+:LOW+1];
-        after_step_high_q[k*STEP_HIGH+:STEP_HIGH] <= step[SW-1:LOW];
+        carry_q   <= carries[commit_lane];
+        middle0_q <= middles0[commit_lane*STEP_HIGH+:STEP_HIGH];
+        middle1_q <= middles1[commit_lane*STEP_HIGH+:STEP_HIGH];
+        up_q      <= up;
+        down_q    <= down;
+        over_q    <= up & {2{far_upper_ones_q}};
+        under_q   <= down & {2{far_upper_zero_q}};
       end
 
-      wire [LOW:0] low = after_low_q[k*(LOW+1)+:LOW+1];
-      wire [STEP_HIGH-1:0] step_high = after_step_high_q[k*STEP_HIGH+:STEP_HIGH];
-      wire [STEP_HIGH:0] middle = {1'b0, after_middle_q} + {1'b0, step_high}
-          + {{STEP_HIGH{1'b0}}, low[LOW]};
-      wire negative = step_high[STEP_HIGH-1];
-      wire up = middle[STEP_HIGH] & ~negative;
-      wire down = ~middle[STEP_HIGH] & negative;
-      wire over = up & after_upper_ones_q;
-      wire under = down & after_upper_zero_q;
-      wire [UPPER-1:0] upper_sum = up ? after_upper_inc_q : (down ? after_upper_dec_q : after_upper_q);
-      wire [DW-1:0] sum = over ? DELAY_MAX :
-          (under ? {DW{1'b0}} : {upper_sum, middle[STEP_HIGH-1:0], low[LOW-1:0]});
-      wire unused_sum = &{1'b0, sum[FRAC_DROP-1:0]};
+      wire [STEP_HIGH-1:0] middle_sum = carry_q ? middle1_q : middle0_q;
+      wire up_sum = carry_q ? up_q[1] : up_q[0];
+      wire down_sum = carry_q ? down_q[1] : down_q[0];
+      wire over = carry_q ? over_q[1] : over_q[0];
+      wire under = carry_q ? under_q[1] : under_q[0];
+      wire [UPPER-1:0] upper_sum = up_sum ? after_upper_inc_q :
+          (down_sum ? after_upper_dec_q : after_upper_q);
 
-      assign after_sum[k*POS_WIDTH+:POS_WIDTH] = sum[DW-1:FRAC_DROP];
+      assign after_sum[k*POS_WIDTH+:POS_WIDTH] = over ? {POS_WIDTH{1'b1}} :
+          (under ? {POS_WIDTH{1'b0}} : {upper_sum, middle_sum});
       assign after_sum_out[k] = over | under;
     end
   endgenerate
