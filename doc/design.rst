@@ -325,12 +325,19 @@ E(m + 3)    accumulator, predicted clamp flags, the ten lane sums, commit lane
             and load selects, Array offsets of each lane
 E(m + 4)    lane delays and lane clamp flags
 E(m + 5)    integer delay and fraction of each output, with the Array offset,
-            the integer part summed for both carries of the fraction
+            the integer part summed for both carries of the fraction, and in
+            the Array build a flag per lane for the output with the larger
+            offset
 E(m + 6)    ``tc_row`` from the first lane of the new set, in the output with
-            the larger delay, both starts formed beside the compare
+            the larger offset, both starts formed beside the flag select
 E(m + 7)    window offsets, modulo 64
 E(m + 11)   ``tc_sel``, ``tc_offset`` and ``tc_mu``, through delay lines
 ==========  ====================================================================
+
+Both outputs of the Array build add their offsets to the same lane delay, so
+the output with the larger offset never has the smaller integer delay. Where
+the integer delays are equal both starts are equal, and the offset flag
+therefore gives the row of the output with the larger delay.
 
 The NCO and gain loops run LATE = HCE_LAT_ROW + HCE_LAT_MEM + HCE_LAT_FARROW -
 8 - (HCE_LAT_APPLY + 1) clocks behind the commit pulse, 12 with the present

@@ -20,6 +20,7 @@ module hce_tap_accum #(
     mu_s5,
     first_s5,
     sel_s5,
+    lead_s5,
     clamp_s5
 );
 
@@ -50,6 +51,7 @@ module hce_tap_accum #(
   output reg [OUTPUTS*HCE_LANES*HCE_MU_WIDTH-1:0] mu_s5;
   output reg [HCE_LANE_BITS-1:0] first_s5;
   output reg [HCE_LANES-1:0] sel_s5;
+  output wire [HCE_LANES-1:0] lead_s5;
   output reg clamp_s5;
 
   // --------------------------------------------------------------------------
@@ -989,5 +991,23 @@ module hce_tap_accum #(
     first_s5 <= first_s4;
     sel_s5   <= sel_s4;
   end
+
+  // Lanes where output 1 has the larger offset
+  generate
+    if (OUTPUTS == 2) begin : g_lead
+      reg [HCE_LANES-1:0] lead_q;
+
+      for (lane = 0; lane < HCE_LANES; lane = lane + 1) begin : g_lead_lane
+        always @(posedge clk) begin
+          lead_q[lane] <= offset_s4[(HCE_LANES+lane)*HCE_OFFSET_WIDTH+:HCE_OFFSET_WIDTH]
+              > offset_s4[lane*HCE_OFFSET_WIDTH+:HCE_OFFSET_WIDTH];
+        end
+      end
+
+      assign lead_s5 = lead_q;
+    end else begin : g_lead_none
+      assign lead_s5 = {HCE_LANES{1'b0}};
+    end
+  endgenerate
 
 endmodule

@@ -152,6 +152,7 @@ module hce_tap_ctrl #(
   // Taps
   // ==========================================================================
   wire [ELEMENTS*HCE_INT_WIDTH-1:0] tc_n_s5;
+  wire [HCE_TAPS*HCE_LANES-1:0] tc_lead_s5;
 
   genvar tap;
   genvar o;
@@ -186,6 +187,7 @@ module hce_tap_ctrl #(
           .mu_s5           (mu_s5),
           .first_s5        (first_s5),
           .sel_s5          (sel_s5),
+          .lead_s5         (tc_lead_s5[tap*HCE_LANES+:HCE_LANES]),
           .clamp_s5        (tc_clamp_ev[tap])
       );
 
@@ -197,6 +199,7 @@ module hce_tap_ctrl #(
           .mu_s5        (mu_s5),
           .first_s5     (first_s5),
           .sel_s5       (sel_s5),
+          .lead_s5      (tc_lead_s5[tap*HCE_LANES+:HCE_LANES]),
           .origin_s5    (tc_origin_s5),
           .origin_low_s6(tc_origin_low_s6),
           .row_s6       (tc_row[tap*HCE_ROW_ADDR_WIDTH+:HCE_ROW_ADDR_WIDTH]),

@@ -10,6 +10,7 @@ module hce_tap_window #(
     mu_s5,
     first_s5,
     sel_s5,
+    lead_s5,
     origin_s5,
     origin_low_s6,
     row_s6,
@@ -35,6 +36,7 @@ module hce_tap_window #(
   input wire [ELEMENTS*HCE_MU_WIDTH-1:0] mu_s5;
   input wire [HCE_LANE_BITS-1:0] first_s5;
   input wire [HCE_LANES-1:0] sel_s5;
+  input wire [HCE_LANES-1:0] lead_s5;
   input wire [HCE_LANES*ORIGIN_WIDTH-1:0] origin_s5;
   input wire [HCE_LANES*HCE_OFFSET_SEL_WIDTH-1:0] origin_low_s6;
   output reg [HCE_ROW_ADDR_WIDTH-1:0] row_s6;
@@ -55,14 +57,17 @@ module hce_tap_window #(
   wire [ORIGIN_WIDTH-1:0] start0 = origin - {{ROW_SHIFT{1'b0}}, first_n0};
   wire [ORIGIN_WIDTH-1:0] start;
 
-  // Both starts are formed beside the compare, which then only selects
+  // The lead output is the one with the larger offset, flagged a clock
+  // earlier. Where the offsets differ but the integer delays do not, both
+  // starts are equal, so the flag gives the same row as a compare of n.
   generate
     if (OUTPUTS == 2) begin : g_lead_array
       wire [HCE_INT_WIDTH-1:0] first_n1 =
           n_s5[HCE_LANES*HCE_INT_WIDTH+first_s5*HCE_INT_WIDTH+:HCE_INT_WIDTH];
       wire [ORIGIN_WIDTH-1:0] start1 = origin - {{ROW_SHIFT{1'b0}}, first_n1};
-      assign start = (first_n1 > first_n0) ? start1 : start0;
+      assign start = lead_s5[first_s5] ? start1 : start0;
     end else begin : g_lead_duplex
+      wire unused_lead = &{1'b0, lead_s5};
       assign start = start0;
     end
   endgenerate

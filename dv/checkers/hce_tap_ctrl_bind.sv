@@ -19,5 +19,6 @@ bind hce_tap_ctrl hce_tap_ctrl_checker #(
     .tc_mu          (tc_mu),
     .tc_coef        (tc_coef),
     .tc_clamp_ev    (tc_clamp_ev),
-    .tc_n_s5        (tc_n_s5)
+    .tc_n_s5        (tc_n_s5),
+    .tc_lead_s5     (tc_lead_s5)
 );

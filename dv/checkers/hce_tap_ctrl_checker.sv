@@ -19,7 +19,8 @@ module hce_tap_ctrl_checker #(
     tc_mu,
     tc_coef,
     tc_clamp_ev,
-    tc_n_s5
+    tc_n_s5,
+    tc_lead_s5
 );
 
   `include "hce_params.vh"
@@ -39,6 +40,7 @@ module hce_tap_ctrl_checker #(
   input logic [OUTPUTS*HCE_TAPS*HCE_LANES*2*HCE_COEF_WIDTH-1:0] tc_coef;
   input logic [HCE_TAPS-1:0] tc_clamp_ev;
   input logic [OUTPUTS*HCE_TAPS*HCE_LANES*HCE_INT_WIDTH-1:0] tc_n_s5;
+  input logic [HCE_TAPS*HCE_LANES-1:0] tc_lead_s5;
 
   localparam int ELEMENTS = OUTPUTS * HCE_TAPS * HCE_LANES;
   localparam int N_MAX = HCE_RING_SAMPLES + HCE_OFFSET_MAX / (1 << HCE_MU_WIDTH) - 1;
@@ -192,6 +194,26 @@ module hce_tap_ctrl_checker #(
       else begin
         failures++;
         $error("tc_row of tap %0d jumps from %0d to %0d", tap, $sampled(row_prev), $sampled(row));
+      end
+
+      // The row follows the output that the lead flag names, which must be
+      // the one with the larger integer delay
+      if (OUTPUTS == 2) begin : g_lead
+        for (genvar lane = 0; lane < HCE_LANES; lane++) begin : g_lane
+          localparam int ELEMENT0 = tap * HCE_LANES + lane;
+          localparam int ELEMENT1 = (HCE_TAPS + tap) * HCE_LANES + lane;
+          wire lead = tc_lead_s5[tap*HCE_LANES+lane];
+          wire [HCE_INT_WIDTH-1:0] n0 = tc_n_s5[ELEMENT0*HCE_INT_WIDTH+:HCE_INT_WIDTH];
+          wire [HCE_INT_WIDTH-1:0] n1 = tc_n_s5[ELEMENT1*HCE_INT_WIDTH+:HCE_INT_WIDTH];
+
+          a_lead_delay :
+          assert property (filled |-> (lead ? n1 >= n0 : n0 >= n1))
+          else begin
+            failures++;
+            $error("lead flag %0d of tap %0d lane %0d with delays %0d and %0d", $sampled(lead),
+                   tap, lane, $sampled(n0), $sampled(n1));
+          end
+        end
       end
     end
   endgenerate

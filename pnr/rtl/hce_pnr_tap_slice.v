@@ -58,6 +58,7 @@ module hce_pnr_tap_slice (
   wire [HCE_LANES*HCE_MU_WIDTH-1:0] mu_s5;
   wire [HCE_LANE_BITS-1:0] first_s5;
   wire [HCE_LANES-1:0] sel_s5;
+  wire [HCE_LANES-1:0] lead_s5;
 
   hce_tap_accum #(
       .OUTPUTS(1)
@@ -77,6 +78,7 @@ module hce_pnr_tap_slice (
       .mu_s5           (mu_s5),
       .first_s5        (first_s5),
       .sel_s5          (sel_s5),
+      .lead_s5         (lead_s5),
       .clamp_s5        (clamp_s5)
   );
 
@@ -88,6 +90,7 @@ module hce_pnr_tap_slice (
       .mu_s5        (mu_s5),
       .first_s5     (first_s5),
       .sel_s5       (sel_s5),
+      .lead_s5      (lead_s5),
       .origin_s5    (origin_s5),
       .origin_low_s6(origin_low_s6),
       .row_s6       (row_s6),
