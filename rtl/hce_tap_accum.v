@@ -498,7 +498,7 @@ module hce_tap_accum #(
   wire [FAR_COUNT*DW-1:0] far_sum;
   wire [FAR_COUNT-1:0] far_out;
 
-  // Shared upper part of A(c - 1), already stepped by one either way
+  // Shared middle and upper parts of A(c - 1), the upper stepped by one either way
   reg [STEP_HIGH-1:0] far_middle_q;
   reg [UPPER-1:0] far_upper_q;
   reg [UPPER-1:0] far_upper_inc_q;
