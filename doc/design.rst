@@ -224,7 +224,7 @@ the following table.
 Signal       Element                 Registered at   Consumer
 ===========  ======================  ==============  ============
 tc_row       12 x 14                 E(m + 6)        delay memory
-tc_sel       12 x 4 x 1              E(m + 11)       Farrow bank
+tc_sel       12 x 4 x 1              E(m + 10)       Farrow bank
 tc_offset    OUTPUTS x 12 x 4 x 6    E(m + 11)       Farrow bank
 tc_mu        OUTPUTS x 12 x 4 x 16   E(m + 11)       Farrow bank
 tc_coef      OUTPUTS x 12 x 4 x 36   E(m + 23)       combiner
@@ -331,7 +331,8 @@ E(m + 5)    integer delay and fraction of each output, with the Array offset,
 E(m + 6)    ``tc_row`` from the first lane of the new set, in the output with
             the larger offset, both starts formed beside the flag select
 E(m + 7)    window offsets, modulo 64
-E(m + 11)   ``tc_sel``, ``tc_offset`` and ``tc_mu``, through delay lines
+E(m + 10)   ``tc_sel``, through a delay line
+E(m + 11)   ``tc_offset`` and ``tc_mu``, through delay lines
 ==========  ====================================================================
 
 Both outputs of the Array build add their offsets to the same lane delay, so

@@ -203,7 +203,7 @@ module hce_tap_ctrl #(
           .origin_s5    (tc_origin_s5),
           .origin_low_s6(tc_origin_low_s6),
           .row_s6       (tc_row[tap*HCE_ROW_ADDR_WIDTH+:HCE_ROW_ADDR_WIDTH]),
-          .sel_s11      (tc_sel[tap*HCE_LANES+:HCE_LANES]),
+          .sel_s10      (tc_sel[tap*HCE_LANES+:HCE_LANES]),
           .offset_s11   (offset_s11),
           .mu_s11       (mu_s11)
       );

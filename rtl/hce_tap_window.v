@@ -14,7 +14,7 @@ module hce_tap_window #(
     origin_s5,
     origin_low_s6,
     row_s6,
-    sel_s11,
+    sel_s10,
     offset_s11,
     mu_s11
 );
@@ -40,7 +40,7 @@ module hce_tap_window #(
   input wire [HCE_LANES*ORIGIN_WIDTH-1:0] origin_s5;
   input wire [HCE_LANES*HCE_OFFSET_SEL_WIDTH-1:0] origin_low_s6;
   output reg [HCE_ROW_ADDR_WIDTH-1:0] row_s6;
-  output wire [HCE_LANES-1:0] sel_s11;
+  output wire [HCE_LANES-1:0] sel_s10;
   output wire [ELEMENTS*HCE_OFFSET_SEL_WIDTH-1:0] offset_s11;
   output wire [ELEMENTS*HCE_MU_WIDTH-1:0] mu_s11;
 
@@ -129,7 +129,7 @@ module hce_tap_window #(
   ) u_sel_pipe (
       .clk (clk),
       .din (sel_s6),
-      .dout(sel_s11)
+      .dout(sel_s10)
   );
 
   hce_tap_pipe #(

@@ -19,7 +19,7 @@ module hce_pnr_tap_slice (
     late_apply_early,
     late_lane_early,
     row_s6,
-    sel_s11,
+    sel_s10,
     offset_s11,
     mu_s11,
     coef_s31,
@@ -48,7 +48,7 @@ module hce_pnr_tap_slice (
   input wire late_apply_early;
   input wire [HCE_LANE_BITS-1:0] late_lane_early;
   output wire [HCE_ROW_ADDR_WIDTH-1:0] row_s6;
-  output wire [HCE_LANES-1:0] sel_s11;
+  output wire [HCE_LANES-1:0] sel_s10;
   output wire [HCE_LANES*HCE_OFFSET_SEL_WIDTH-1:0] offset_s11;
   output wire [HCE_LANES*HCE_MU_WIDTH-1:0] mu_s11;
   output wire [HCE_LANES*2*CW-1:0] coef_s31;
@@ -94,7 +94,7 @@ module hce_pnr_tap_slice (
       .origin_s5    (origin_s5),
       .origin_low_s6(origin_low_s6),
       .row_s6       (row_s6),
-      .sel_s11      (sel_s11),
+      .sel_s10      (sel_s10),
       .offset_s11   (offset_s11),
       .mu_s11       (mu_s11)
   );
