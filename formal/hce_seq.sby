@@ -62,3 +62,4 @@ hce_seq_formal.sv
 include/hce_params.vh ../rtl/include/hce_params.vh
 include/hce_regmap.vh ../rtl/include/hce_regmap.vh
 include/hce_record.vh ../rtl/include/hce_record.vh
+include/hce_time_chunk.vh ../rtl/include/hce_time_chunk.vh

@@ -62,6 +62,7 @@ module hce_seq_host #(
   `include "hce_params.vh"
   `include "hce_regmap.vh"
   `include "hce_record.vh"
+  `include "hce_time_chunk.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam AW = HCE_ADDR_WIDTH;
@@ -73,14 +74,10 @@ module hce_seq_host #(
   localparam COUNT_BITS = 8;
   localparam HOLD_BITS = 5;
 
-  localparam CHUNK = 16;
-  localparam CHUNKS = TIME_WIDTH / CHUNK;
-  localparam DIFF_WIDTH = CHUNKS * (CHUNK + 1);
-
-  localparam [CHUNK-1:0] LEAD = HCE_COMMIT_LEAD;
-  localparam [CHUNK-1:0] LANES = HCE_LANES;
-  localparam [CHUNK-1:0] LEAD_NEXT = HCE_COMMIT_LEAD + HCE_LANES;
-  localparam [CHUNK-1:0] LEAD_AFTER = HCE_COMMIT_LEAD + 2 * HCE_LANES;
+  localparam [HCE_CHUNK-1:0] LEAD = HCE_COMMIT_LEAD;
+  localparam [HCE_CHUNK-1:0] LANES = HCE_LANES;
+  localparam [HCE_CHUNK-1:0] LEAD_NEXT = HCE_COMMIT_LEAD + HCE_LANES;
+  localparam [HCE_CHUNK-1:0] LEAD_AFTER = HCE_COMMIT_LEAD + 2 * HCE_LANES;
   localparam [COUNT_BITS:0] COUNT_MAX = BANK_RECORDS;
   localparam [HOLD_BITS-1:0] STOP_HOLD = HCE_STOP_HOLD[HOLD_BITS-1:0];
 
@@ -185,47 +182,10 @@ module hce_seq_host #(
     end
   endfunction
 
-  // Chunk differences of X - Y, each CHUNK bits with its own borrow on top
-  function [DIFF_WIDTH-1:0] chunk_diff;
-    input [TW-1:0] x;
-    input [TW-1:0] y;
-    integer chunk;
-    begin
-      chunk_diff = {DIFF_WIDTH{1'b0}};
-      for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
-        chunk_diff[chunk*(CHUNK+1)+:CHUNK+1] =
-            {1'b0, x[chunk*CHUNK+:CHUNK]} - {1'b0, y[chunk*CHUNK+:CHUNK]};
-      end
-    end
-  endfunction
-
-  // X - Y is at least the bound, below 2^CHUNK. The borrows are carried
-  // across the chunks by zero and one detects instead of a carry chain.
-  function at_least;
-    input [DIFF_WIDTH-1:0] diff;
-    input [CHUNK-1:0] bound;
-    reg borrow;
-    reg upper_zero;
-    reg chunk_zero;
-    reg chunk_one;
-    integer chunk;
-    begin
-      borrow     = diff[CHUNK];
-      upper_zero = 1'b1;
-      for (chunk = 1; chunk < CHUNKS; chunk = chunk + 1) begin
-        chunk_zero = (diff[chunk*(CHUNK+1)+:CHUNK] == {CHUNK{1'b0}});
-        chunk_one  = (diff[chunk*(CHUNK+1)+:CHUNK] == {{(CHUNK - 1) {1'b0}}, 1'b1});
-        upper_zero = upper_zero & (borrow ? chunk_one : chunk_zero);
-        borrow     = diff[chunk*(CHUNK+1)+CHUNK] | (chunk_zero & borrow);
-      end
-      at_least = ~borrow & (~upper_zero | (diff[CHUNK-1:0] >= bound));
-    end
-  endfunction
-
   // Elaboration fails when the time does not split into whole chunks or a
   // bound does not fit in one
   generate
-    if (TIME_WIDTH % CHUNK != 0 || HCE_COMMIT_LEAD + 2 * HCE_LANES >= (1 << CHUNK)) begin : gen_chunk_mismatch
+    if (TIME_WIDTH % HCE_CHUNK != 0 || HCE_COMMIT_LEAD + 2 * HCE_LANES >= (1 << HCE_CHUNK)) begin : gen_chunk_mismatch
       hce_seq_time_chunk_mismatch u_chunk_mismatch ();
     end
   endgenerate
@@ -289,9 +249,9 @@ module hce_seq_host #(
   // Each difference is formed in chunks in clock k and the chunks are joined
   // in clock k + 1. They run for every clock, so a read of clock k uses them
   // as a write of clock k would.
-  reg [DIFF_WIDTH-1:0] commit_diff_s1;
-  reg [DIFF_WIDTH-1:0] pend_diff_s1;
-  reg [DIFF_WIDTH-1:0] floor_diff_s1;
+  reg [HCE_CHUNKED_WIDTH-1:0] commit_diff_s1;
+  reg [HCE_CHUNKED_WIDTH-1:0] pend_diff_s1;
+  reg [HCE_CHUNKED_WIDTH-1:0] floor_diff_s1;
 
   always @(posedge clk) begin
     commit_diff_s1 <= chunk_diff(commit_now, host_count);

@@ -51,14 +51,12 @@ module hce_seq_play #(
 
   /* verilator lint_off UNUSEDPARAM */
   `include "hce_params.vh"
+  `include "hce_time_chunk.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam TW = TIME_WIDTH;
   localparam COUNT_BITS = 8;
-  localparam CHUNK = 16;
-  localparam CHUNKS = TIME_WIDTH / CHUNK;
-  localparam DIFF_WIDTH = CHUNKS * (CHUNK + 1);
-  localparam [CHUNK-1:0] LEAD = HCE_COMMIT_LEAD;
+  localparam [HCE_CHUNK-1:0] LEAD = HCE_COMMIT_LEAD;
   localparam FIRST_BITS = 4;
   localparam FIRST_CLOCKS = HCE_COMMIT_LEAD / 4 - 2;
   localparam [FIRST_BITS-1:0] FIRST_DUE = FIRST_CLOCKS[FIRST_BITS-1:0];
@@ -71,47 +69,10 @@ module hce_seq_play #(
   localparam [1:0] PLAY_RUNNING = 2'd2;
   localparam [1:0] PLAY_STOPPING = 2'd3;
 
-  // Chunk differences of X - Y, each CHUNK bits with its own borrow on top
-  function [DIFF_WIDTH-1:0] chunk_diff;
-    input [TW-1:0] x;
-    input [TW-1:0] y;
-    integer chunk;
-    begin
-      chunk_diff = {DIFF_WIDTH{1'b0}};
-      for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
-        chunk_diff[chunk*(CHUNK+1)+:CHUNK+1] =
-            {1'b0, x[chunk*CHUNK+:CHUNK]} - {1'b0, y[chunk*CHUNK+:CHUNK]};
-      end
-    end
-  endfunction
-
-  // X - Y is at least the bound, below 2^CHUNK. The borrows are carried
-  // across the chunks by zero and one detects instead of a carry chain.
-  function at_least;
-    input [DIFF_WIDTH-1:0] diff;
-    input [CHUNK-1:0] bound;
-    reg borrow;
-    reg upper_zero;
-    reg chunk_zero;
-    reg chunk_one;
-    integer chunk;
-    begin
-      borrow     = diff[CHUNK];
-      upper_zero = 1'b1;
-      for (chunk = 1; chunk < CHUNKS; chunk = chunk + 1) begin
-        chunk_zero = (diff[chunk*(CHUNK+1)+:CHUNK] == {CHUNK{1'b0}});
-        chunk_one  = (diff[chunk*(CHUNK+1)+:CHUNK] == {{(CHUNK - 1) {1'b0}}, 1'b1});
-        upper_zero = upper_zero & (borrow ? chunk_one : chunk_zero);
-        borrow     = diff[chunk*(CHUNK+1)+CHUNK] | (chunk_zero & borrow);
-      end
-      at_least = ~borrow & (~upper_zero | (diff[CHUNK-1:0] >= bound));
-    end
-  endfunction
-
   // Elaboration fails when the time does not split into whole chunks or a
   // bound does not fit in one
   generate
-    if (TIME_WIDTH % CHUNK != 0 || HCE_COMMIT_LEAD >= (1 << CHUNK)) begin : gen_chunk_mismatch
+    if (TIME_WIDTH % HCE_CHUNK != 0 || HCE_COMMIT_LEAD >= (1 << HCE_CHUNK)) begin : gen_chunk_mismatch
       hce_seq_time_chunk_mismatch u_chunk_mismatch ();
     end
   endgenerate
@@ -180,7 +141,7 @@ module hce_seq_play #(
   wire other_bank = ~slot_bank;
   wire [TW-1:0] other_arm_time = arm_time_q[other_bank];
 
-  reg [DIFF_WIDTH-1:0] arm_diff_s1;
+  reg [HCE_CHUNKED_WIDTH-1:0] arm_diff_s1;
   reg arm_in_time_s2;
   reg [1:0] arm_age_q;
 
@@ -251,7 +212,7 @@ module hce_seq_play #(
   assign play_start = start_cmd | trigger_start;
   assign slot_mark_drain = stop_cmd & running & slot_armed & slot_group;
 
-  reg [DIFF_WIDTH-1:0] judge_diff_s1;
+  reg [HCE_CHUNKED_WIDTH-1:0] judge_diff_s1;
   reg judge_outside_s2;
   reg [1:0] judge_age_q;
 
