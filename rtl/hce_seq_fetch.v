@@ -43,6 +43,7 @@ module hce_seq_fetch #(
   /* verilator lint_off UNUSEDPARAM */
   `include "hce_params.vh"
   `include "hce_record.vh"
+  `include "hce_time_chunk.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam DW = 32;
@@ -52,7 +53,7 @@ module hce_seq_fetch #(
   localparam RECORD_BITS = $clog2(BANK_RECORDS);
   localparam COUNT_BITS = 8;
   localparam EXTENT_BITS = $clog2(GROUP_MAX);
-  localparam [HW-1:0] SPACING = HCE_S_MIN;
+  localparam [TW-1:0] SPACING = HCE_S_MIN;
   localparam TIME_STAGES = 7;
 
   input wire clk;
@@ -85,6 +86,13 @@ module hce_seq_fetch #(
   output wire group_overflow;
   output wire busy;
   output wire [TW-1:0] floor_time;
+
+  // Elaboration fails when the time does not split into whole chunks
+  generate
+    if (TIME_WIDTH % HCE_CHUNK != 0) begin : gen_chunk_mismatch
+      hce_seq_time_chunk_mismatch u_chunk_mismatch ();
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Group extent from the LAST_GROUP shadow
@@ -296,22 +304,21 @@ module hce_seq_fetch #(
   // Group time and lateness
   // ---------------------------------------------------------------------------
   // T = S0 + offset, late when T is below the limit, completion at T or at
-  // the limit, and the limit moves to the completion plus S_MIN. Each stage
-  // adds or compares at most half the time width, and time_valid_q marks
-  // the stages done for the staged group.
+  // the limit, and the limit moves to the completion plus S_MIN. Sums are
+  // formed in 16-bit chunks in one stage and joined in the next, compares
+  // take half the time width a stage, and time_valid_q marks the stages done
+  // for the staged group.
   wire [2*DW-1:0] offset_words = {record_q[HCE_W_TIME_HI*DW+:DW], record_q[HCE_W_TIME_LO*DW+:DW]};
   wire [TW-1:0] offset = offset_words[TW-1:0];
 
   reg [TIME_STAGES:1] time_valid_q;
   reg [1:0] limit_init_q;
-  reg [HW:0] limit_init_lo_q;
-  reg [HW:0] sum_lo_s1;
-  reg [HW-1:0] offset_hi_s1;
+  reg [HCE_CHUNKED_WIDTH-1:0] sum_s1;
   reg [TW-1:0] time_s2;
   reg [HW:0] diff_lo_s3;
   reg late_s4;
   reg [TW-1:0] done_s5;
-  reg [HW:0] limit_lo_s6;
+  reg [HCE_CHUNKED_WIDTH-1:0] limit_sum_q;
   reg [TW-1:0] limit_q;
   reg last_scenario_q;
 
@@ -337,28 +344,18 @@ module hce_seq_fetch #(
       end
 
       limit_init_q <= {limit_init_q[0], play_start};
-      if (limit_init_q[1]) begin
-        limit_q <= {
-          start_time[TW-1:HW] + {{(HW - 1) {1'b0}}, limit_init_lo_q[HW]}, limit_init_lo_q[HW-1:0]
-        };
-      end else if (stage_step[7]) begin
-        limit_q <= {done_s5[TW-1:HW] + {{(HW - 1) {1'b0}}, limit_lo_s6[HW]}, limit_lo_s6[HW-1:0]};
+      if (limit_init_q[1] || stage_step[7]) begin
+        limit_q <= chunk_join(limit_sum_q);
       end
     end
   end
 
   always @(posedge clk) begin
-    if (limit_init_q[0]) begin
-      limit_init_lo_q <= {1'b0, start_time[HW-1:0]} + {1'b0, SPACING};
-    end
     if (stage_step[1]) begin
-      sum_lo_s1    <= {1'b0, start_time[HW-1:0]} + {1'b0, offset[HW-1:0]};
-      offset_hi_s1 <= offset[TW-1:HW];
+      sum_s1 <= chunk_sum(start_time, offset);
     end
     if (stage_step[2]) begin
-      time_s2 <= {
-        start_time[TW-1:HW] + offset_hi_s1 + {{(HW - 1) {1'b0}}, sum_lo_s1[HW]}, sum_lo_s1[HW-1:0]
-      };
+      time_s2 <= chunk_join(sum_s1);
     end
     if (stage_step[3]) begin
       diff_lo_s3 <= {1'b0, time_s2[HW-1:0]} - {1'b0, limit_q[HW-1:0]};
@@ -369,8 +366,12 @@ module hce_seq_fetch #(
     if (stage_step[5]) begin
       done_s5 <= late_s4 ? limit_q : time_s2;
     end
-    if (stage_step[6]) begin
-      limit_lo_s6 <= {1'b0, done_s5[HW-1:0]} + {1'b0, SPACING};
+
+    // Limit sum, shared by the start and the group completion
+    if (limit_init_q[0]) begin
+      limit_sum_q <= chunk_sum(start_time, SPACING);
+    end else if (stage_step[6]) begin
+      limit_sum_q <= chunk_sum(done_s5, SPACING);
     end
   end
 

@@ -52,3 +52,37 @@ function at_least;
     at_least = ~borrow & (~upper_zero | (diff[HCE_CHUNK-1:0] >= bound));
   end
 endfunction
+
+// ----------------------------------------------------------------------------
+// Sums
+// ----------------------------------------------------------------------------
+// Chunk sums of X + Y
+function [HCE_CHUNKED_WIDTH-1:0] chunk_sum;
+  input [TIME_WIDTH-1:0] x;
+  input [TIME_WIDTH-1:0] y;
+  integer chunk;
+  begin
+    chunk_sum = {HCE_CHUNKED_WIDTH{1'b0}};
+    for (chunk = 0; chunk < HCE_CHUNKS; chunk = chunk + 1) begin
+      chunk_sum[chunk*(HCE_CHUNK+1)+:HCE_CHUNK+1] =
+          {1'b0, x[chunk*HCE_CHUNK+:HCE_CHUNK]} + {1'b0, y[chunk*HCE_CHUNK+:HCE_CHUNK]};
+    end
+  end
+endfunction
+
+// Full sum from chunk sums. Each chunk takes the carry into it from the
+// carries and all-ones detects below, so no carry ripples past one chunk.
+function [TIME_WIDTH-1:0] chunk_join;
+  input [HCE_CHUNKED_WIDTH-1:0] sum;
+  reg carry;
+  integer chunk;
+  begin
+    chunk_join = {TIME_WIDTH{1'b0}};
+    carry      = 1'b0;
+    for (chunk = 0; chunk < HCE_CHUNKS; chunk = chunk + 1) begin
+      chunk_join[chunk*HCE_CHUNK+:HCE_CHUNK] =
+          sum[chunk*(HCE_CHUNK+1)+:HCE_CHUNK] + {{(HCE_CHUNK - 1) {1'b0}}, carry};
+      carry = sum[chunk*(HCE_CHUNK+1)+HCE_CHUNK] | (&sum[chunk*(HCE_CHUNK+1)+:HCE_CHUNK] & carry);
+    end
+  end
+endfunction
