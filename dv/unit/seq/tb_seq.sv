@@ -747,6 +747,25 @@ module tb_seq;
     $display("late groups and the growing limit checked");
   endtask
 
+  // Offsets below zero wrap to times before S0, so those groups are late.
+  // Their sums carry through the all-ones upper chunks of the offset.
+  task automatic test_time_carries();
+    int taken;
+    int late_before = model.groups_late;
+    int play_ends_before = model.play_ends;
+    scenario.delete();
+    scenario.push_back(make_group('{0}, 64'hFFFF_FFFF_FFFF_FF00));
+    scenario.push_back(make_group('{1}, 64'hFFFF_FFFF_FFFF_FFFF));
+    scenario.push_back(make_group('{2}, 64'h0000_0000_0000_FFFF));
+    scenario.push_back(make_group('{3}, 64'h0000_0000_0001_0100, 1'b1));
+    load_bank(0, 0, BANK_RECORDS, taken);
+    expect_write(A_PLAY_CTRL, 32'h1, OKAY);
+    wait_quiet();
+    if (model.groups_late - late_before != 2) fail("late count of the wrapped groups");
+    if (model.play_ends != play_ends_before + 1) fail("end of the wrapped scenario");
+    $display("group times carried across the time chunks checked");
+  endtask
+
   task automatic test_swaps(int groups, int spacing, int bank_records, int size_max,
                             bit expect_underrun);
     int under_before = model.underruns;
@@ -1054,6 +1073,7 @@ module tb_seq;
     test_basic();
     test_spacing();
     test_late_chain();
+    test_time_carries();
     test_refusals();
     test_trigger();
     test_stop();
