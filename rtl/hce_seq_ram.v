@@ -189,14 +189,14 @@ module hce_seq_ram #(
   // ---------------------------------------------------------------------------
   // Writes to one record in consecutive clocks meet a read at the edge of the
   // previous store, whose result is undefined, so the merge then starts from
-  // the record stored at that edge.
-  reg last_q;
-  reg last_bank_q;
-  reg [RECORD_BITS-1:0] last_record_q;
+  // the record stored at that edge. The match is registered with the write,
+  // because the base select fans out to the whole record.
+  reg follows_q;
   reg [RW-1:0] last_data_q;
 
-  wire follows = last_q && (last_bank_q == merge_bank_q) && (last_record_q == merge_record_q);
-  wire [RW-1:0] merge_base = follows ? last_data_q : rd_data[merge_bank_q*RW+:RW];
+  wire follows_next = merge_q && (merge_bank_q == host_write_bank) &&
+      (merge_record_q == host_write_record);
+  wire [RW-1:0] merge_base = follows_q ? last_data_q : rd_data[merge_bank_q*RW+:RW];
 
   integer word_index;
   always @(*) begin
@@ -210,11 +210,11 @@ module hce_seq_ram #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      merge_q <= 1'b0;
-      last_q  <= 1'b0;
+      merge_q   <= 1'b0;
+      follows_q <= 1'b0;
     end else begin
-      merge_q <= host_write;
-      last_q  <= merge_q;
+      merge_q   <= host_write;
+      follows_q <= follows_next;
     end
   end
 
@@ -226,9 +226,7 @@ module hce_seq_ram #(
       merge_data_q   <= host_write_data & WORD_MASKS[host_write_word*DW+:DW];
     end
     if (merge_q) begin
-      last_bank_q   <= merge_bank_q;
-      last_record_q <= merge_record_q;
-      last_data_q   <= merged;
+      last_data_q <= merged;
     end
   end
 
