@@ -215,24 +215,47 @@ module hce_seq_host #(
     end
   end
 
-  reg [2:1] wp_valid_q;
-  reg [3:0] wp_kind_q[1:2];
+  reg wp_valid_q;
+  reg [3:0] wp_kind_q;
   reg [DW-1:0] wp_data_q[1:2];
   reg [AW-1:0] wp_addr_q[1:2];
   reg [TW-1:0] wp_time_q[1:2];
   reg [TW-1:0] slot_count_q[1:2];
 
+  // Write kinds of the decision clock, decoded a clock ahead, because the
+  // decision reaches the whole staging set through its clear
+  reg ctrl_write_s2;
+  reg stage_request_s2;
+  reg play_write_s2;
+  reg bank_request_s2;
+  reg ram_request_s2;
+  reg read_only_write_s2;
+
+  wire read_only_kind = (wp_kind_q == KIND_SEQ_STATE) || (wp_kind_q == KIND_START_LO) ||
+      (wp_kind_q == KIND_START_HI) || (wp_kind_q == KIND_NONE);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wp_valid_q <= 2'b00;
+      wp_valid_q         <= 1'b0;
+      ctrl_write_s2      <= 1'b0;
+      stage_request_s2   <= 1'b0;
+      play_write_s2      <= 1'b0;
+      bank_request_s2    <= 1'b0;
+      ram_request_s2     <= 1'b0;
+      read_only_write_s2 <= 1'b0;
     end else begin
-      wp_valid_q <= {wp_valid_q[1], host_wr_valid};
+      wp_valid_q         <= host_wr_valid;
+      ctrl_write_s2      <= wp_valid_q && (wp_kind_q == KIND_COMMIT_CTRL);
+      stage_request_s2   <= wp_valid_q && (wp_kind_q == KIND_STAGE);
+      play_write_s2      <= wp_valid_q && (wp_kind_q == KIND_PLAY_CTRL);
+      bank_request_s2    <= wp_valid_q && (wp_kind_q == KIND_BANK_ARM);
+      ram_request_s2     <= wp_valid_q && (wp_kind_q == KIND_RAM);
+      read_only_write_s2 <= wp_valid_q && read_only_kind;
     end
   end
 
   always @(posedge clk) begin
-    wp_kind_q[1]    <= wr_kind;
-    wp_kind_q[2]    <= wp_kind_q[1];
+    wp_kind_q       <= wr_kind;
     wp_data_q[1]    <= host_wr_data;
     wp_data_q[2]    <= wp_data_q[1];
     wp_addr_q[1]    <= host_wr_addr;
@@ -296,18 +319,15 @@ module hce_seq_host #(
   // ---------------------------------------------------------------------------
   reg [HOLD_BITS-1:0] stop_hold_q;
 
-  wire [3:0] kind = wp_kind_q[2];
   wire [DW-1:0] data = wp_data_q[2];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [AW-1:0] addr = wp_addr_q[2];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire write = wp_valid_q[2];
   wire hold = (stop_hold_q != {HOLD_BITS{1'b0}});
   wire play_active = play_armed | play_running;
 
-  wire ctrl_write = write && (kind == KIND_COMMIT_CTRL);
-  wire cancel_write = ctrl_write & data[HCE_COMMIT_CANCEL];
-  wire commit_write = ctrl_write & ~data[HCE_COMMIT_CANCEL];
+  wire cancel_write = ctrl_write_s2 & data[HCE_COMMIT_CANCEL];
+  wire commit_write = ctrl_write_s2 & ~data[HCE_COMMIT_CANCEL];
   wire commit_hold = commit_write & hold;
   wire commit_playback = commit_write & ~hold & play_active;
   wire commit_busy = commit_write & ~hold & ~play_active & host_pending;
@@ -318,24 +338,22 @@ module hce_seq_host #(
   assign commit_time   = wp_time_q[2];
   assign cancel_drop   = cancel_write & host_outside;
 
-  wire stage_request = write && (kind == KIND_STAGE);
-  wire stage_hold = stage_request & hold;
-  wire stage_refused = stage_request & ~hold & play_active;
-  assign stage_write = stage_request & ~hold & ~play_active;
+  wire stage_hold = stage_request_s2 & hold;
+  wire stage_refused = stage_request_s2 & ~hold & play_active;
+  assign stage_write = stage_request_s2 & ~hold & ~play_active;
   assign stage_tap   = addr[9:6];
   assign stage_word  = addr[5:2];
   assign stage_data  = data;
 
-  wire play_write = write && (kind == KIND_PLAY_CTRL);
-  wire start_request = play_write & ~data[HCE_PLAY_STOP] & data[HCE_PLAY_START];
-  wire trigger_request = play_write & ~data[HCE_PLAY_STOP] & ~data[HCE_PLAY_START] &
+  wire start_request = play_write_s2 & ~data[HCE_PLAY_STOP] & data[HCE_PLAY_START];
+  wire trigger_request = play_write_s2 & ~data[HCE_PLAY_STOP] & ~data[HCE_PLAY_START] &
       data[HCE_PLAY_ARM_TRIG];
   wire play_request = start_request | trigger_request;
   wire play_hold = play_request & hold;
   wire play_refused = play_request & ~hold & (play_active | ~owned[0]);
   wire play_busy = play_request & ~hold & ~play_refused & host_pending;
   wire play_go = ~hold & ~play_active & owned[0] & ~host_pending;
-  assign stop_cmd  = play_write & data[HCE_PLAY_STOP];
+  assign stop_cmd  = play_write_s2 & data[HCE_PLAY_STOP];
   assign start_cmd = start_request & play_go;
   assign arm_cmd   = trigger_request & play_go;
 
@@ -343,26 +361,22 @@ module hce_seq_host #(
   wire [RECORD_BITS-1:0] arm_last = arm_count[RECORD_BITS-1:0] - 1'b1;
   wire arm_shape_ok = (arm_count != {COUNT_BITS{1'b0}}) && ({1'b0, arm_count} <= COUNT_MAX) &&
       shadow_last[{addr[3], arm_last}];
-  wire bank_request = write && (kind == KIND_BANK_ARM);
-  wire bank_hold = bank_request & hold;
-  wire bank_refused = bank_request & ~hold & (owned[addr[3]] | ~arm_shape_ok);
-  assign bank_arm_cmd   = bank_request & ~hold & ~owned[addr[3]] & arm_shape_ok;
+  wire bank_hold = bank_request_s2 & hold;
+  wire bank_refused = bank_request_s2 & ~hold & (owned[addr[3]] | ~arm_shape_ok);
+  assign bank_arm_cmd   = bank_request_s2 & ~hold & ~owned[addr[3]] & arm_shape_ok;
   assign bank_arm_bank  = addr[3];
   assign bank_arm_count = arm_count;
   assign command_count  = slot_count_q[2];
   assign floor_outside  = floor_outside_s2;
 
-  wire ram_request = write && (kind == KIND_RAM);
-  wire ram_hold = ram_request & hold;
-  wire ram_refused = ram_request & ~hold & owned[addr[13]];
-  assign ram_write        = ram_request & ~hold & ~owned[addr[13]];
+  wire ram_hold = ram_request_s2 & hold;
+  wire ram_refused = ram_request_s2 & ~hold & owned[addr[13]];
+  assign ram_write        = ram_request_s2 & ~hold & ~owned[addr[13]];
   assign ram_write_bank   = addr[13];
   assign ram_write_record = addr[6+:RECORD_BITS];
   assign ram_write_word   = addr[5:2];
   assign ram_write_data   = data;
 
-  wire read_only_write = write && ((kind == KIND_SEQ_STATE) || (kind == KIND_START_LO) ||
-                                   (kind == KIND_START_HI) || (kind == KIND_NONE));
   wire any_hold = commit_hold | stage_hold | play_hold | bank_hold | ram_hold;
   wire any_prog_err = commit_playback | stage_refused | play_refused | bank_refused | ram_refused;
   wire any_busy = any_hold | commit_busy | play_busy;
@@ -380,7 +394,7 @@ module hce_seq_host #(
       margin_after_q    <= 2'b00;
       stop_hold_q       <= {HOLD_BITS{1'b0}};
     end else begin
-      host_wr_err       <= any_busy | any_prog_err | commit_late | read_only_write;
+      host_wr_err       <= any_busy | any_prog_err | commit_late | read_only_write_s2;
       host_wr_late      <= commit_late;
       host_wr_busy      <= any_busy;
       host_wr_prog_err  <= any_prog_err;
