@@ -303,22 +303,22 @@ module hce_seq_fetch #(
   // ---------------------------------------------------------------------------
   // Group time and lateness
   // ---------------------------------------------------------------------------
-  // T = S0 + offset, late when T is below the limit, completion at T or at
-  // the limit, and the limit moves to the completion plus S_MIN. Sums are
-  // formed in 16-bit chunks in one stage and joined in the next, compares
-  // take half the time width a stage, and time_valid_q marks the stages done
-  // for the staged group.
+  // T = S0 + offset, late when T is below the limit, completion at T or at the
+  // limit, and the limit moves to the completion plus S_MIN. Sums are formed
+  // in 16-bit chunks for both carries in one stage and joined in the next,
+  // compares take half the time width a stage, and time_valid_q marks the
+  // stages done for the staged group.
   wire [2*DW-1:0] offset_words = {record_q[HCE_W_TIME_HI*DW+:DW], record_q[HCE_W_TIME_LO*DW+:DW]};
   wire [TW-1:0] offset = offset_words[TW-1:0];
 
   reg [TIME_STAGES:1] time_valid_q;
   reg [1:0] limit_init_q;
-  reg [HCE_CHUNKED_WIDTH-1:0] sum_s1;
+  reg [HCE_CHUNK_SUMS_WIDTH-1:0] sum_s1;
   reg [TW-1:0] time_s2;
   reg [HW:0] diff_lo_s3;
   reg late_s4;
   reg [TW-1:0] done_s5;
-  reg [HCE_CHUNKED_WIDTH-1:0] limit_sum_q;
+  reg [HCE_CHUNK_SUMS_WIDTH-1:0] limit_sum_q;
   reg [TW-1:0] limit_q;
   reg last_scenario_q;
 

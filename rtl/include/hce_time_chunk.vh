@@ -8,10 +8,12 @@
 // ----------------------------------------------------------------------------
 // Sizes
 // ----------------------------------------------------------------------------
-// A chunked time holds each chunk with its carry or borrow on top
-localparam HCE_CHUNK         = 16;
-localparam HCE_CHUNKS        = TIME_WIDTH / HCE_CHUNK;
-localparam HCE_CHUNKED_WIDTH = HCE_CHUNKS * (HCE_CHUNK + 1);
+// A chunked time holds each chunk with its carry or borrow on top, and a
+// chunked sum holds two of them
+localparam HCE_CHUNK            = 16;
+localparam HCE_CHUNKS           = TIME_WIDTH / HCE_CHUNK;
+localparam HCE_CHUNKED_WIDTH    = HCE_CHUNKS * (HCE_CHUNK + 1);
+localparam HCE_CHUNK_SUMS_WIDTH = 2 * HCE_CHUNKED_WIDTH;
 
 // ----------------------------------------------------------------------------
 // Differences and compares
@@ -56,33 +58,41 @@ endfunction
 // ----------------------------------------------------------------------------
 // Sums
 // ----------------------------------------------------------------------------
-// Chunk sums of X + Y
-function [HCE_CHUNKED_WIDTH-1:0] chunk_sum;
+// Chunk sums of X + Y for a carry in of zero, in the low half, and of one, in
+// the high half
+function [HCE_CHUNK_SUMS_WIDTH-1:0] chunk_sum;
   input [TIME_WIDTH-1:0] x;
   input [TIME_WIDTH-1:0] y;
+  reg [HCE_CHUNK:0] x_chunk;
+  reg [HCE_CHUNK:0] y_chunk;
   integer chunk;
   begin
-    chunk_sum = {HCE_CHUNKED_WIDTH{1'b0}};
+    chunk_sum = {HCE_CHUNK_SUMS_WIDTH{1'b0}};
     for (chunk = 0; chunk < HCE_CHUNKS; chunk = chunk + 1) begin
-      chunk_sum[chunk*(HCE_CHUNK+1)+:HCE_CHUNK+1] =
-          {1'b0, x[chunk*HCE_CHUNK+:HCE_CHUNK]} + {1'b0, y[chunk*HCE_CHUNK+:HCE_CHUNK]};
+      x_chunk = {1'b0, x[chunk*HCE_CHUNK+:HCE_CHUNK]};
+      y_chunk = {1'b0, y[chunk*HCE_CHUNK+:HCE_CHUNK]};
+      chunk_sum[chunk*(HCE_CHUNK+1)+:HCE_CHUNK+1] = x_chunk + y_chunk;
+      chunk_sum[HCE_CHUNKED_WIDTH+chunk*(HCE_CHUNK+1)+:HCE_CHUNK+1] =
+          x_chunk + y_chunk + {{HCE_CHUNK{1'b0}}, 1'b1};
     end
   end
 endfunction
 
-// Full sum from chunk sums. Each chunk takes the carry into it from the
-// carries and all-ones detects below, so no carry ripples past one chunk.
+// Full sum from the chunk sums. Each chunk selects its sum by the carry into
+// it, and the carries pass from chunk to chunk through selects only.
 function [TIME_WIDTH-1:0] chunk_join;
-  input [HCE_CHUNKED_WIDTH-1:0] sum;
+  input [HCE_CHUNK_SUMS_WIDTH-1:0] sums;
+  reg [HCE_CHUNK:0] chunk_result;
   reg carry;
   integer chunk;
   begin
     chunk_join = {TIME_WIDTH{1'b0}};
     carry      = 1'b0;
     for (chunk = 0; chunk < HCE_CHUNKS; chunk = chunk + 1) begin
-      chunk_join[chunk*HCE_CHUNK+:HCE_CHUNK] =
-          sum[chunk*(HCE_CHUNK+1)+:HCE_CHUNK] + {{(HCE_CHUNK - 1) {1'b0}}, carry};
-      carry = sum[chunk*(HCE_CHUNK+1)+HCE_CHUNK] | (&sum[chunk*(HCE_CHUNK+1)+:HCE_CHUNK] & carry);
+      chunk_result = carry ? sums[HCE_CHUNKED_WIDTH+chunk*(HCE_CHUNK+1)+:HCE_CHUNK+1] :
+          sums[chunk*(HCE_CHUNK+1)+:HCE_CHUNK+1];
+      chunk_join[chunk*HCE_CHUNK+:HCE_CHUNK] = chunk_result[HCE_CHUNK-1:0];
+      carry = chunk_result[HCE_CHUNK];
     end
   end
 endfunction
