@@ -197,20 +197,30 @@ registered at E(m + 2), together with the apply pulse.
 The scenario RAM is two hce_ram_1r1w instances of 128 records of 512 bits,
 one per bank. A host write of one word reads its record in the decision
 clock, merges the word in the next clock and stores the record at E(k + 4).
-Two writes to one record in consecutive clocks meet at an edge where the
-read result is undefined, so the second merges onto the record kept from the
-first. The host writes only banks it owns and the fetch reads only banks the
-sequencer owns, so the two never share a read port. A drain after a stop
-reads a bank that the stop has already handed back, and the stop hold keeps
-host writes away until the drain has ended. A host read waits for a
-clock in which the fetch leaves its bank alone. The fetch reads at most 12
-records in a row, so the read keeps the 32-clock bound, which the register
-checker asserts.
+Two writes to one record in consecutive clocks meet at an edge where the read
+result is undefined, so the second merges onto the record kept from the first.
+Whether a write follows one to the same record is registered with the write,
+because that select reaches all 512 bits of the merge. The host writes only
+banks it owns and the fetch reads only banks the sequencer owns, so the two
+never share a read port. A drain after a stop reads a bank that the stop has
+already handed back, and the stop hold keeps host writes away until the drain
+has ended. A host read waits for a clock in which the fetch leaves its bank
+alone. The fetch reads at most 12 records in a row, so the read keeps the
+32-clock bound, which the register checker asserts.
 The fetch reads the last record of a group first, so the group time is known
 after one read, and a group of n records is staged max(n + 2, 9) clocks
 after its fetch starts. The LAST_GROUP flags of all 256 records are flops,
 updated by every accepted CONTROL word write at its decision, so arming
 checks the last record without a RAM read.
+
+The group time T = S0 + offset and each new limit are summed in 16-bit chunks
+in one clock and joined in the next, where every chunk takes its carry from
+the carries and all-ones detects of the chunks below, so no sum carries
+through more than one chunk in a clock. The lateness compare of the fetch
+takes half the time width a clock. The time compares of the host port and the
+playback control use 16-bit chunk differences, joined by zero and one detects
+in the next clock. The chunk functions are kept once in
+``rtl/include/hce_time_chunk.vh``.
 
 hce_tap_ctrl
 ------------
