@@ -222,24 +222,33 @@ module hce_seq_host #(
   reg [TW-1:0] wp_time_q[1:2];
   reg [TW-1:0] slot_count_q[1:2];
 
-  // Write kinds of the decision clock, decoded a clock ahead, because the
-  // decision reaches the whole staging set through its clear
+  // Write kinds and playback requests of the decision clock, decoded a clock
+  // ahead, because the decision reaches the whole staging set through its
+  // clear
   reg ctrl_write_s2;
   reg stage_request_s2;
-  reg play_write_s2;
+  reg start_request_s2;
+  reg trigger_request_s2;
+  reg stop_request_s2;
   reg bank_request_s2;
   reg ram_request_s2;
   reg read_only_write_s2;
 
   wire read_only_kind = (wp_kind_q == KIND_SEQ_STATE) || (wp_kind_q == KIND_START_LO) ||
       (wp_kind_q == KIND_START_HI) || (wp_kind_q == KIND_NONE);
+  wire play_write = wp_valid_q && (wp_kind_q == KIND_PLAY_CTRL);
+  wire play_start_bit = wp_data_q[1][HCE_PLAY_START];
+  wire play_trigger_bit = wp_data_q[1][HCE_PLAY_ARM_TRIG];
+  wire play_stop_bit = wp_data_q[1][HCE_PLAY_STOP];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wp_valid_q         <= 1'b0;
       ctrl_write_s2      <= 1'b0;
       stage_request_s2   <= 1'b0;
-      play_write_s2      <= 1'b0;
+      start_request_s2   <= 1'b0;
+      trigger_request_s2 <= 1'b0;
+      stop_request_s2    <= 1'b0;
       bank_request_s2    <= 1'b0;
       ram_request_s2     <= 1'b0;
       read_only_write_s2 <= 1'b0;
@@ -247,7 +256,9 @@ module hce_seq_host #(
       wp_valid_q         <= host_wr_valid;
       ctrl_write_s2      <= wp_valid_q && (wp_kind_q == KIND_COMMIT_CTRL);
       stage_request_s2   <= wp_valid_q && (wp_kind_q == KIND_STAGE);
-      play_write_s2      <= wp_valid_q && (wp_kind_q == KIND_PLAY_CTRL);
+      start_request_s2   <= play_write & ~play_stop_bit & play_start_bit;
+      trigger_request_s2 <= play_write & ~play_stop_bit & ~play_start_bit & play_trigger_bit;
+      stop_request_s2    <= play_write & play_stop_bit;
       bank_request_s2    <= wp_valid_q && (wp_kind_q == KIND_BANK_ARM);
       ram_request_s2     <= wp_valid_q && (wp_kind_q == KIND_RAM);
       read_only_write_s2 <= wp_valid_q && read_only_kind;
@@ -345,17 +356,14 @@ module hce_seq_host #(
   assign stage_word  = addr[5:2];
   assign stage_data  = data;
 
-  wire start_request = play_write_s2 & ~data[HCE_PLAY_STOP] & data[HCE_PLAY_START];
-  wire trigger_request = play_write_s2 & ~data[HCE_PLAY_STOP] & ~data[HCE_PLAY_START] &
-      data[HCE_PLAY_ARM_TRIG];
-  wire play_request = start_request | trigger_request;
+  wire play_request = start_request_s2 | trigger_request_s2;
   wire play_hold = play_request & hold;
   wire play_refused = play_request & ~hold & (play_active | ~owned[0]);
   wire play_busy = play_request & ~hold & ~play_refused & host_pending;
   wire play_go = ~hold & ~play_active & owned[0] & ~host_pending;
-  assign stop_cmd  = play_write_s2 & data[HCE_PLAY_STOP];
-  assign start_cmd = start_request & play_go;
-  assign arm_cmd   = trigger_request & play_go;
+  assign stop_cmd  = stop_request_s2;
+  assign start_cmd = start_request_s2 & play_go;
+  assign arm_cmd   = trigger_request_s2 & play_go;
 
   wire [COUNT_BITS-1:0] arm_count = data[COUNT_BITS-1:0];
   wire [RECORD_BITS-1:0] arm_last = arm_count[RECORD_BITS-1:0] - 1'b1;
