@@ -162,14 +162,16 @@ host_ram_data      32     Scenario RAM read data
 hce_seq
 -------
 
-hce_seq holds the host port decision (``hce_seq_host``), the staging set,
-the pending set and the scenario RAM. A write of clock k is decided in clock
-k + 2 and performed at E(k + 3), HCE_HOST_DEPTH. A cancel or a host commit
-from the two slots ahead of a decision is not yet in the compare registers,
-so the decision uses the margins the commit found at its own acceptance (T -
-4j at least COMMIT_LEAD + 4 or + 8). A stop of running playback holds off
-command writes for HCE_STOP_HOLD clocks, in which a kept group completes and
-a group still being fetched drains.
+hce_seq holds the host port decision (``hce_seq_host``), the staging set, the
+pending set and the scenario RAM. A write of clock k is decided in clock k + 2
+and performed at E(k + 3), HCE_HOST_DEPTH. Its kind and playback request bits
+are decoded in clock k + 1, because the decision reaches the whole staging set
+through the staging clear. A cancel or a host commit from the two slots ahead
+of a decision is not yet in the compare registers, so the decision uses the
+margins the commit found at its own acceptance (T - 4j at least COMMIT_LEAD +
+4 or + 8). A stop of running playback holds off command writes for
+HCE_STOP_HOLD clocks, in which a kept group completes and a group still being
+fetched drains.
 
 Elaboration fails when HCE_HOST_DEPTH + HCE_LAT_APPLY exceeds COMMIT_LEAD /
 4, because a winning cancel or stop must reach the pending set before the
@@ -214,13 +216,13 @@ updated by every accepted CONTROL word write at its decision, so arming
 checks the last record without a RAM read.
 
 The group time T = S0 + offset and each new limit are summed in 16-bit chunks
-in one clock and joined in the next, where every chunk takes its carry from
-the carries and all-ones detects of the chunks below, so no sum carries
-through more than one chunk in a clock. The lateness compare of the fetch
-takes half the time width a clock. The time compares of the host port and the
-playback control use 16-bit chunk differences, joined by zero and one detects
-in the next clock. The chunk functions are kept once in
-``rtl/include/hce_time_chunk.vh``.
+for a carry in of zero and of one in one clock. In the next clock every chunk
+takes the sum that its carry in selects, and the carries pass from chunk to
+chunk through selects only, so no sum carries through more than one chunk in a
+clock. The lateness compare of the fetch takes half the time width a clock.
+The time compares of the host port and the playback control use 16-bit chunk
+differences, joined by zero and one detects in the next clock. The chunk
+functions are kept once in ``rtl/include/hce_time_chunk.vh``.
 
 hce_tap_ctrl
 ------------
