@@ -162,14 +162,16 @@ host_ram_data      32     Scenario RAM read data
 hce_seq
 -------
 
-hce_seq holds the host port decision (``hce_seq_host``), the staging set,
-the pending set and the scenario RAM. A write of clock k is decided in clock
-k + 2 and performed at E(k + 3), HCE_HOST_DEPTH. A cancel or a host commit
-from the two slots ahead of a decision is not yet in the compare registers,
-so the decision uses the margins the commit found at its own acceptance (T -
-4j at least COMMIT_LEAD + 4 or + 8). A stop of running playback holds off
-command writes for HCE_STOP_HOLD clocks, in which a kept group completes and
-a group still being fetched drains.
+hce_seq holds the host port decision (``hce_seq_host``), the staging set, the
+pending set and the scenario RAM. A write of clock k is decided in clock k + 2
+and performed at E(k + 3), HCE_HOST_DEPTH. Its kind and playback request bits
+are decoded in clock k + 1, because the decision reaches the whole staging set
+through the staging clear. A cancel or a host commit from the two slots ahead
+of a decision is not yet in the compare registers, so the decision uses the
+margins the commit found at its own acceptance (T - 4j at least COMMIT_LEAD +
+4 or + 8). A stop of running playback holds off command writes for
+HCE_STOP_HOLD clocks, in which a kept group completes and a group still being
+fetched drains.
 
 Elaboration fails when HCE_HOST_DEPTH + HCE_LAT_APPLY exceeds COMMIT_LEAD /
 4, because a winning cancel or stop must reach the pending set before the
@@ -197,20 +199,30 @@ registered at E(m + 2), together with the apply pulse.
 The scenario RAM is two hce_ram_1r1w instances of 128 records of 512 bits,
 one per bank. A host write of one word reads its record in the decision
 clock, merges the word in the next clock and stores the record at E(k + 4).
-Two writes to one record in consecutive clocks meet at an edge where the
-read result is undefined, so the second merges onto the record kept from the
-first. The host writes only banks it owns and the fetch reads only banks the
-sequencer owns, so the two never share a read port. A drain after a stop
-reads a bank that the stop has already handed back, and the stop hold keeps
-host writes away until the drain has ended. A host read waits for a
-clock in which the fetch leaves its bank alone. The fetch reads at most 12
-records in a row, so the read keeps the 32-clock bound, which the register
-checker asserts.
+Two writes to one record in consecutive clocks meet at an edge where the read
+result is undefined, so the second merges onto the record kept from the first.
+Whether a write follows one to the same record is registered with the write,
+because that select reaches all 512 bits of the merge. The host writes only
+banks it owns and the fetch reads only banks the sequencer owns, so the two
+never share a read port. A drain after a stop reads a bank that the stop has
+already handed back, and the stop hold keeps host writes away until the drain
+has ended. A host read waits for a clock in which the fetch leaves its bank
+alone. The fetch reads at most 12 records in a row, so the read keeps the
+32-clock bound, which the register checker asserts.
 The fetch reads the last record of a group first, so the group time is known
 after one read, and a group of n records is staged max(n + 2, 9) clocks
 after its fetch starts. The LAST_GROUP flags of all 256 records are flops,
 updated by every accepted CONTROL word write at its decision, so arming
 checks the last record without a RAM read.
+
+The group time T = S0 + offset and each new limit are summed in 16-bit chunks
+for a carry in of zero and of one in one clock. In the next clock every chunk
+takes the sum that its carry in selects, and the carries pass from chunk to
+chunk through selects only, so no sum carries through more than one chunk in a
+clock. The lateness compare of the fetch takes half the time width a clock.
+The time compares of the host port and the playback control use 16-bit chunk
+differences, joined by zero and one detects in the next clock. The chunk
+functions are kept once in ``rtl/include/hce_time_chunk.vh``.
 
 hce_tap_ctrl
 ------------

@@ -62,6 +62,7 @@ module hce_seq_host #(
   `include "hce_params.vh"
   `include "hce_regmap.vh"
   `include "hce_record.vh"
+  `include "hce_time_chunk.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam AW = HCE_ADDR_WIDTH;
@@ -73,14 +74,10 @@ module hce_seq_host #(
   localparam COUNT_BITS = 8;
   localparam HOLD_BITS = 5;
 
-  localparam CHUNK = 16;
-  localparam CHUNKS = TIME_WIDTH / CHUNK;
-  localparam DIFF_WIDTH = CHUNKS * (CHUNK + 1);
-
-  localparam [CHUNK-1:0] LEAD = HCE_COMMIT_LEAD;
-  localparam [CHUNK-1:0] LANES = HCE_LANES;
-  localparam [CHUNK-1:0] LEAD_NEXT = HCE_COMMIT_LEAD + HCE_LANES;
-  localparam [CHUNK-1:0] LEAD_AFTER = HCE_COMMIT_LEAD + 2 * HCE_LANES;
+  localparam [HCE_CHUNK-1:0] LEAD = HCE_COMMIT_LEAD;
+  localparam [HCE_CHUNK-1:0] LANES = HCE_LANES;
+  localparam [HCE_CHUNK-1:0] LEAD_NEXT = HCE_COMMIT_LEAD + HCE_LANES;
+  localparam [HCE_CHUNK-1:0] LEAD_AFTER = HCE_COMMIT_LEAD + 2 * HCE_LANES;
   localparam [COUNT_BITS:0] COUNT_MAX = BANK_RECORDS;
   localparam [HOLD_BITS-1:0] STOP_HOLD = HCE_STOP_HOLD[HOLD_BITS-1:0];
 
@@ -185,47 +182,10 @@ module hce_seq_host #(
     end
   endfunction
 
-  // Chunk differences of X - Y, each CHUNK bits with its own borrow on top
-  function [DIFF_WIDTH-1:0] chunk_diff;
-    input [TW-1:0] x;
-    input [TW-1:0] y;
-    integer chunk;
-    begin
-      chunk_diff = {DIFF_WIDTH{1'b0}};
-      for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
-        chunk_diff[chunk*(CHUNK+1)+:CHUNK+1] =
-            {1'b0, x[chunk*CHUNK+:CHUNK]} - {1'b0, y[chunk*CHUNK+:CHUNK]};
-      end
-    end
-  endfunction
-
-  // X - Y is at least the bound, below 2^CHUNK. The borrows are carried
-  // across the chunks by zero and one detects instead of a carry chain.
-  function at_least;
-    input [DIFF_WIDTH-1:0] diff;
-    input [CHUNK-1:0] bound;
-    reg borrow;
-    reg upper_zero;
-    reg chunk_zero;
-    reg chunk_one;
-    integer chunk;
-    begin
-      borrow     = diff[CHUNK];
-      upper_zero = 1'b1;
-      for (chunk = 1; chunk < CHUNKS; chunk = chunk + 1) begin
-        chunk_zero = (diff[chunk*(CHUNK+1)+:CHUNK] == {CHUNK{1'b0}});
-        chunk_one  = (diff[chunk*(CHUNK+1)+:CHUNK] == {{(CHUNK - 1) {1'b0}}, 1'b1});
-        upper_zero = upper_zero & (borrow ? chunk_one : chunk_zero);
-        borrow     = diff[chunk*(CHUNK+1)+CHUNK] | (chunk_zero & borrow);
-      end
-      at_least = ~borrow & (~upper_zero | (diff[CHUNK-1:0] >= bound));
-    end
-  endfunction
-
   // Elaboration fails when the time does not split into whole chunks or a
   // bound does not fit in one
   generate
-    if (TIME_WIDTH % CHUNK != 0 || HCE_COMMIT_LEAD + 2 * HCE_LANES >= (1 << CHUNK)) begin : gen_chunk_mismatch
+    if (TIME_WIDTH % HCE_CHUNK != 0 || HCE_COMMIT_LEAD + 2 * HCE_LANES >= (1 << HCE_CHUNK)) begin : gen_chunk_mismatch
       hce_seq_time_chunk_mismatch u_chunk_mismatch ();
     end
   endgenerate
@@ -255,24 +215,58 @@ module hce_seq_host #(
     end
   end
 
-  reg [2:1] wp_valid_q;
-  reg [3:0] wp_kind_q[1:2];
+  reg wp_valid_q;
+  reg [3:0] wp_kind_q;
   reg [DW-1:0] wp_data_q[1:2];
   reg [AW-1:0] wp_addr_q[1:2];
   reg [TW-1:0] wp_time_q[1:2];
   reg [TW-1:0] slot_count_q[1:2];
 
+  // Write kinds and playback requests of the decision clock, decoded a clock
+  // ahead, because the decision reaches the whole staging set through its
+  // clear
+  reg ctrl_write_s2;
+  reg stage_request_s2;
+  reg start_request_s2;
+  reg trigger_request_s2;
+  reg stop_request_s2;
+  reg bank_request_s2;
+  reg ram_request_s2;
+  reg read_only_write_s2;
+
+  wire read_only_kind = (wp_kind_q == KIND_SEQ_STATE) || (wp_kind_q == KIND_START_LO) ||
+      (wp_kind_q == KIND_START_HI) || (wp_kind_q == KIND_NONE);
+  wire play_write = wp_valid_q && (wp_kind_q == KIND_PLAY_CTRL);
+  wire play_start_bit = wp_data_q[1][HCE_PLAY_START];
+  wire play_trigger_bit = wp_data_q[1][HCE_PLAY_ARM_TRIG];
+  wire play_stop_bit = wp_data_q[1][HCE_PLAY_STOP];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wp_valid_q <= 2'b00;
+      wp_valid_q         <= 1'b0;
+      ctrl_write_s2      <= 1'b0;
+      stage_request_s2   <= 1'b0;
+      start_request_s2   <= 1'b0;
+      trigger_request_s2 <= 1'b0;
+      stop_request_s2    <= 1'b0;
+      bank_request_s2    <= 1'b0;
+      ram_request_s2     <= 1'b0;
+      read_only_write_s2 <= 1'b0;
     end else begin
-      wp_valid_q <= {wp_valid_q[1], host_wr_valid};
+      wp_valid_q         <= host_wr_valid;
+      ctrl_write_s2      <= wp_valid_q && (wp_kind_q == KIND_COMMIT_CTRL);
+      stage_request_s2   <= wp_valid_q && (wp_kind_q == KIND_STAGE);
+      start_request_s2   <= play_write & ~play_stop_bit & play_start_bit;
+      trigger_request_s2 <= play_write & ~play_stop_bit & ~play_start_bit & play_trigger_bit;
+      stop_request_s2    <= play_write & play_stop_bit;
+      bank_request_s2    <= wp_valid_q && (wp_kind_q == KIND_BANK_ARM);
+      ram_request_s2     <= wp_valid_q && (wp_kind_q == KIND_RAM);
+      read_only_write_s2 <= wp_valid_q && read_only_kind;
     end
   end
 
   always @(posedge clk) begin
-    wp_kind_q[1]    <= wr_kind;
-    wp_kind_q[2]    <= wp_kind_q[1];
+    wp_kind_q       <= wr_kind;
     wp_data_q[1]    <= host_wr_data;
     wp_data_q[2]    <= wp_data_q[1];
     wp_addr_q[1]    <= host_wr_addr;
@@ -289,9 +283,9 @@ module hce_seq_host #(
   // Each difference is formed in chunks in clock k and the chunks are joined
   // in clock k + 1. They run for every clock, so a read of clock k uses them
   // as a write of clock k would.
-  reg [DIFF_WIDTH-1:0] commit_diff_s1;
-  reg [DIFF_WIDTH-1:0] pend_diff_s1;
-  reg [DIFF_WIDTH-1:0] floor_diff_s1;
+  reg [HCE_CHUNKED_WIDTH-1:0] commit_diff_s1;
+  reg [HCE_CHUNKED_WIDTH-1:0] pend_diff_s1;
+  reg [HCE_CHUNKED_WIDTH-1:0] floor_diff_s1;
 
   always @(posedge clk) begin
     commit_diff_s1 <= chunk_diff(commit_now, host_count);
@@ -336,18 +330,15 @@ module hce_seq_host #(
   // ---------------------------------------------------------------------------
   reg [HOLD_BITS-1:0] stop_hold_q;
 
-  wire [3:0] kind = wp_kind_q[2];
   wire [DW-1:0] data = wp_data_q[2];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [AW-1:0] addr = wp_addr_q[2];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire write = wp_valid_q[2];
   wire hold = (stop_hold_q != {HOLD_BITS{1'b0}});
   wire play_active = play_armed | play_running;
 
-  wire ctrl_write = write && (kind == KIND_COMMIT_CTRL);
-  wire cancel_write = ctrl_write & data[HCE_COMMIT_CANCEL];
-  wire commit_write = ctrl_write & ~data[HCE_COMMIT_CANCEL];
+  wire cancel_write = ctrl_write_s2 & data[HCE_COMMIT_CANCEL];
+  wire commit_write = ctrl_write_s2 & ~data[HCE_COMMIT_CANCEL];
   wire commit_hold = commit_write & hold;
   wire commit_playback = commit_write & ~hold & play_active;
   wire commit_busy = commit_write & ~hold & ~play_active & host_pending;
@@ -358,51 +349,42 @@ module hce_seq_host #(
   assign commit_time   = wp_time_q[2];
   assign cancel_drop   = cancel_write & host_outside;
 
-  wire stage_request = write && (kind == KIND_STAGE);
-  wire stage_hold = stage_request & hold;
-  wire stage_refused = stage_request & ~hold & play_active;
-  assign stage_write = stage_request & ~hold & ~play_active;
+  wire stage_hold = stage_request_s2 & hold;
+  wire stage_refused = stage_request_s2 & ~hold & play_active;
+  assign stage_write = stage_request_s2 & ~hold & ~play_active;
   assign stage_tap   = addr[9:6];
   assign stage_word  = addr[5:2];
   assign stage_data  = data;
 
-  wire play_write = write && (kind == KIND_PLAY_CTRL);
-  wire start_request = play_write & ~data[HCE_PLAY_STOP] & data[HCE_PLAY_START];
-  wire trigger_request = play_write & ~data[HCE_PLAY_STOP] & ~data[HCE_PLAY_START] &
-      data[HCE_PLAY_ARM_TRIG];
-  wire play_request = start_request | trigger_request;
+  wire play_request = start_request_s2 | trigger_request_s2;
   wire play_hold = play_request & hold;
   wire play_refused = play_request & ~hold & (play_active | ~owned[0]);
   wire play_busy = play_request & ~hold & ~play_refused & host_pending;
   wire play_go = ~hold & ~play_active & owned[0] & ~host_pending;
-  assign stop_cmd  = play_write & data[HCE_PLAY_STOP];
-  assign start_cmd = start_request & play_go;
-  assign arm_cmd   = trigger_request & play_go;
+  assign stop_cmd  = stop_request_s2;
+  assign start_cmd = start_request_s2 & play_go;
+  assign arm_cmd   = trigger_request_s2 & play_go;
 
   wire [COUNT_BITS-1:0] arm_count = data[COUNT_BITS-1:0];
   wire [RECORD_BITS-1:0] arm_last = arm_count[RECORD_BITS-1:0] - 1'b1;
   wire arm_shape_ok = (arm_count != {COUNT_BITS{1'b0}}) && ({1'b0, arm_count} <= COUNT_MAX) &&
       shadow_last[{addr[3], arm_last}];
-  wire bank_request = write && (kind == KIND_BANK_ARM);
-  wire bank_hold = bank_request & hold;
-  wire bank_refused = bank_request & ~hold & (owned[addr[3]] | ~arm_shape_ok);
-  assign bank_arm_cmd   = bank_request & ~hold & ~owned[addr[3]] & arm_shape_ok;
+  wire bank_hold = bank_request_s2 & hold;
+  wire bank_refused = bank_request_s2 & ~hold & (owned[addr[3]] | ~arm_shape_ok);
+  assign bank_arm_cmd   = bank_request_s2 & ~hold & ~owned[addr[3]] & arm_shape_ok;
   assign bank_arm_bank  = addr[3];
   assign bank_arm_count = arm_count;
   assign command_count  = slot_count_q[2];
   assign floor_outside  = floor_outside_s2;
 
-  wire ram_request = write && (kind == KIND_RAM);
-  wire ram_hold = ram_request & hold;
-  wire ram_refused = ram_request & ~hold & owned[addr[13]];
-  assign ram_write        = ram_request & ~hold & ~owned[addr[13]];
+  wire ram_hold = ram_request_s2 & hold;
+  wire ram_refused = ram_request_s2 & ~hold & owned[addr[13]];
+  assign ram_write        = ram_request_s2 & ~hold & ~owned[addr[13]];
   assign ram_write_bank   = addr[13];
   assign ram_write_record = addr[6+:RECORD_BITS];
   assign ram_write_word   = addr[5:2];
   assign ram_write_data   = data;
 
-  wire read_only_write = write && ((kind == KIND_SEQ_STATE) || (kind == KIND_START_LO) ||
-                                   (kind == KIND_START_HI) || (kind == KIND_NONE));
   wire any_hold = commit_hold | stage_hold | play_hold | bank_hold | ram_hold;
   wire any_prog_err = commit_playback | stage_refused | play_refused | bank_refused | ram_refused;
   wire any_busy = any_hold | commit_busy | play_busy;
@@ -420,7 +402,7 @@ module hce_seq_host #(
       margin_after_q    <= 2'b00;
       stop_hold_q       <= {HOLD_BITS{1'b0}};
     end else begin
-      host_wr_err       <= any_busy | any_prog_err | commit_late | read_only_write;
+      host_wr_err       <= any_busy | any_prog_err | commit_late | read_only_write_s2;
       host_wr_late      <= commit_late;
       host_wr_busy      <= any_busy;
       host_wr_prog_err  <= any_prog_err;
