@@ -13,6 +13,7 @@ dv/tb/hce_tests_host.sv
 dv/tb/hce_tests_noise.sv
 dv/tb/hce_tests_play.sv
 dv/tb/hce_tests_hostpath.sv
+dv/tb/hce_tests_arith.sv
 dv/tb/tb_duplex.sv
 
 dv/checkers/hce_delay_mem_checker.sv

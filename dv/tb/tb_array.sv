@@ -78,6 +78,8 @@ module tb_array;
         test = hce_make_host_test(name, env);
       if (test == null)
         test = hce_make_hostpath_test(name, env);
+      if (test == null)
+        test = hce_tests_arith_pkg::hce_make_arith_test(name, env);
       return test;
   endfunction
 

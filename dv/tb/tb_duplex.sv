@@ -76,6 +76,8 @@ module tb_duplex;
         test = hce_make_play_test(name, env);
       if (test == null)
         test = hce_make_hostpath_test(name, env);
+      if (test == null)
+        test = hce_tests_arith_pkg::hce_make_arith_test(name, env);
       return test;
   endfunction
 
