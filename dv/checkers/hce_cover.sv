@@ -48,6 +48,9 @@ module hce_cover (
   localparam longint HISTORY_MARGIN = 10;
   localparam longint LEAD           = HCE_COMMIT_LEAD;
   localparam int     WORD_LSB       = 2;
+  localparam logic [HCE_DAC_WIDTH-1:0] CODE_TOP    = 16'h7FFF;
+  localparam logic [HCE_DAC_WIDTH-1:0] CODE_BOTTOM = 16'h8000;
+  localparam int     NEAR_CODES     = 8;
 
   input logic clk;
   input logic rst_n;
@@ -95,6 +98,21 @@ module hce_cover (
 
   function automatic logic [N_WIDTH-1:0] n_of(int tap, int lane);
     return tap_n[(HCE_LANES*tap+lane)*N_WIDTH+:N_WIDTH];
+  endfunction
+
+  // Any I or Q lane of a DAC word with a code from low to high
+  function automatic bit any_code(logic [HCE_DAC_BUS_WIDTH-1:0] bus_i,
+                                  logic [HCE_DAC_BUS_WIDTH-1:0] bus_q,
+                                  logic [HCE_DAC_WIDTH-1:0] low, logic [HCE_DAC_WIDTH-1:0] high);
+    logic [HCE_DAC_WIDTH-1:0] code_i;
+    logic [HCE_DAC_WIDTH-1:0] code_q;
+    for (int lane = 0; lane < HCE_LANES; lane++) begin
+      code_i = bus_i[HCE_DAC_WIDTH*lane+:HCE_DAC_WIDTH];
+      code_q = bus_q[HCE_DAC_WIDTH*lane+:HCE_DAC_WIDTH];
+      if ((code_i >= low && code_i <= high) || (code_q >= low && code_q <= high))
+        return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit one_apart(logic [N_WIDTH-1:0] first, logic [N_WIDTH-1:0] second);
@@ -324,6 +342,10 @@ module hce_cover (
   logic                             hit_read_write = 1'b0;
   logic                             hit_b_stall = 1'b0;
   logic                             hit_r_stall = 1'b0;
+  logic [HCE_OUTPUTS-1:0]           hit_top = '0;
+  logic [HCE_OUTPUTS-1:0]           hit_bottom = '0;
+  logic [HCE_OUTPUTS-1:0]           hit_below_top = '0;
+  logic [HCE_OUTPUTS-1:0]           hit_above_bottom = '0;
 
   always @(posedge clk) begin
     trigger_prev <= trigger;
@@ -344,6 +366,19 @@ module hce_cover (
                             != sat_q_prev[SAT_WIDTH*port+:SAT_WIDTH];
     end
 
+    // Rails and the codes just inside them, two's complement; output 0 is
+    // dac_b and output 1 is dac_a
+    hit_top[0] <= active && any_code(dac_b_i, dac_b_q, CODE_TOP, CODE_TOP);
+    hit_top[1] <= active && any_code(dac_a_i, dac_a_q, CODE_TOP, CODE_TOP);
+    hit_bottom[0] <= active && any_code(dac_b_i, dac_b_q, CODE_BOTTOM, CODE_BOTTOM);
+    hit_bottom[1] <= active && any_code(dac_a_i, dac_a_q, CODE_BOTTOM, CODE_BOTTOM);
+    hit_below_top[0] <= active && any_code(dac_b_i, dac_b_q, CODE_TOP - NEAR_CODES, CODE_TOP - 1'b1);
+    hit_below_top[1] <= active && any_code(dac_a_i, dac_a_q, CODE_TOP - NEAR_CODES, CODE_TOP - 1'b1);
+    hit_above_bottom[0] <= active && any_code(dac_b_i, dac_b_q, CODE_BOTTOM + 1'b1,
+                                              CODE_BOTTOM + NEAR_CODES);
+    hit_above_bottom[1] <= active && any_code(dac_a_i, dac_a_q, CODE_BOTTOM + 1'b1,
+                                              CODE_BOTTOM + NEAR_CODES);
+
     hit_trigger <= active && k > 0 && trigger && !trigger_prev;
     hit_reset_axi <= !rst_n && active_prev && axi_busy_prev;
     hit_reset_samples <= !rst_n && active_prev && dac_busy_prev;
@@ -360,35 +395,43 @@ module hce_cover (
   // ==========================================================================
   // One point a line, because the points of a generate loop share their
   // source line and would be merged into one in the coverage data.
-  c_commit_lane0   : cover property (hit_commit_lane[0]);
-  c_commit_lane1   : cover property (hit_commit_lane[1]);
-  c_commit_lane2   : cover property (hit_commit_lane[2]);
-  c_commit_lane3   : cover property (hit_commit_lane[3]);
-  c_commit_late    : cover property (hit_late);
-  c_commit_busy    : cover property (hit_busy);
-  c_cancel_outside : cover property (hit_cancel_outside);
-  c_cancel_inside  : cover property (hit_cancel_inside);
+  c_commit_lane0      : cover property (hit_commit_lane[0]);
+  c_commit_lane1      : cover property (hit_commit_lane[1]);
+  c_commit_lane2      : cover property (hit_commit_lane[2]);
+  c_commit_lane3      : cover property (hit_commit_lane[3]);
+  c_commit_late       : cover property (hit_late);
+  c_commit_busy       : cover property (hit_busy);
+  c_cancel_outside    : cover property (hit_cancel_outside);
+  c_cancel_inside     : cover property (hit_cancel_inside);
 
-  c_carry_lane0_1  : cover property (hit_carry[0]);
-  c_carry_lane1_2  : cover property (hit_carry[1]);
-  c_carry_lane2_3  : cover property (hit_carry[2]);
-  c_carry_lane3_0  : cover property (hit_carry[3]);
-  c_clamp_zero     : cover property (hit_clamp_zero);
-  c_clamp_top      : cover property (hit_clamp_top);
-  c_before_history : cover property (hit_history);
-  c_all_taps       : cover property (hit_all_taps);
+  c_carry_lane0_1     : cover property (hit_carry[0]);
+  c_carry_lane1_2     : cover property (hit_carry[1]);
+  c_carry_lane2_3     : cover property (hit_carry[2]);
+  c_carry_lane3_0     : cover property (hit_carry[3]);
+  c_clamp_zero        : cover property (hit_clamp_zero);
+  c_clamp_top         : cover property (hit_clamp_top);
+  c_before_history    : cover property (hit_history);
+  c_all_taps          : cover property (hit_all_taps);
 
-  c_sat_i_out0     : cover property (hit_sat_i[0]);
-  c_sat_q_out0     : cover property (hit_sat_q[0]);
-  c_sat_i_out1     : cover property (hit_sat_i[1]);
-  c_sat_q_out1     : cover property (hit_sat_q[1]);
+  c_sat_i_out0        : cover property (hit_sat_i[0]);
+  c_sat_q_out0        : cover property (hit_sat_q[0]);
+  c_sat_i_out1        : cover property (hit_sat_i[1]);
+  c_sat_q_out1        : cover property (hit_sat_q[1]);
+  c_top_out0          : cover property (hit_top[0]);
+  c_top_out1          : cover property (hit_top[1]);
+  c_bottom_out0       : cover property (hit_bottom[0]);
+  c_bottom_out1       : cover property (hit_bottom[1]);
+  c_below_top_out0    : cover property (hit_below_top[0]);
+  c_below_top_out1    : cover property (hit_below_top[1]);
+  c_above_bottom_out0 : cover property (hit_above_bottom[0]);
+  c_above_bottom_out1 : cover property (hit_above_bottom[1]);
 
-  c_trigger        : cover property (hit_trigger);
-  c_reset_axi      : cover property (hit_reset_axi);
-  c_reset_samples  : cover property (hit_reset_samples);
-  c_read_write     : cover property (hit_read_write);
-  c_b_backpressure : cover property (hit_b_stall);
-  c_r_backpressure : cover property (hit_r_stall);
+  c_trigger           : cover property (hit_trigger);
+  c_reset_axi         : cover property (hit_reset_axi);
+  c_reset_samples     : cover property (hit_reset_samples);
+  c_read_write        : cover property (hit_read_write);
+  c_b_backpressure    : cover property (hit_b_stall);
+  c_r_backpressure    : cover property (hit_r_stall);
 
 endmodule
 
