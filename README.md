@@ -74,7 +74,7 @@ simulation figures come from the RTL in the simulator.
 | Noise at both DAC outputs with no signal against the reference model | bit exact, 2^20 samples | bit exact, 2^20 samples an output, both builds | `make top-noise_bits`, `make array-noise_bits` |
 | Noise power at the DAC, 3.0, 300 and 6,000 LSB rms, worst of 4 seeds and both outputs | 0.1 dB | +0.045, -0.021, +0.035 dB (Duplex and Array alike) | `make top-noise_power`, `make array-noise_power` |
 | Duplex top-level runs, every DAC word, response and read compared with the reference model | all pass | 134 of 134 | `make test-top` |
-| Array top-level runs, both outputs compared with the reference model | all pass | 90 of 90 on the earlier list, 19 of 19 new runs | `make test-array` |
+| Array top-level runs, both outputs compared with the reference model | all pass | 109 of 109 | `make test-array` |
 | Relative phase and delay between the Array outputs | within tolerance | 0.072 degree and 0.12 ps worst over 4 seeds | `make test-array` (relative_phase) |
 | Host writes accepted, burst with BREADY high | one a clock | 1.000 writes per clock | `make top-play_swaps` |
 | Refill of a 128-record bank with its arm write | | 2,049 clocks | `make top-play_swaps` |
