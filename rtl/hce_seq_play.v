@@ -60,6 +60,7 @@ module hce_seq_play #(
   localparam FIRST_BITS = 4;
   localparam FIRST_CLOCKS = HCE_COMMIT_LEAD / 4 - 2;
   localparam [FIRST_BITS-1:0] FIRST_DUE = FIRST_CLOCKS[FIRST_BITS-1:0];
+  localparam FLOOR_CLOCKS = 4;
 
   // ---------------------------------------------------------------------------
   // Playback states
@@ -202,7 +203,24 @@ module hce_seq_play #(
   // being fetched is dropped at once when the slot holds a group or when
   // the completion floor lies outside the lead, because then it cannot be
   // inside it. Otherwise its fetch finishes and it is judged in the slot.
-  wire stop_abort = ~running | slot_armed | floor_outside | ~fetch_busy;
+  //
+  // The floor compare of a stop decided in the FLOOR_CLOCKS clocks after a
+  // start still reads the floor of the previous playback, so such a stop
+  // drops the first group at once. That group completes no earlier than
+  // S0 + S_MIN, outside the lead of the stop, and its fetch may not be staged
+  // before the hold ends.
+  reg [FLOOR_CLOCKS:1] start_recent_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_recent_q <= {FLOOR_CLOCKS{1'b0}};
+    end else begin
+      start_recent_q <= {start_recent_q[FLOOR_CLOCKS-1:1], play_start};
+    end
+  end
+
+  wire floor_stale = |start_recent_q;
+  wire stop_abort = ~running | slot_armed | floor_outside | floor_stale | ~fetch_busy;
   wire stop_drain = running & ~stop_abort;
   wire drain_done = stopping & ~fetch_busy;
 
