@@ -439,6 +439,13 @@ module hce_seq_checker #(
   a_fetch_last :
   assert property (@(posedge clk) disable iff (!rst_n || !judged) fetch_age <= FETCH_LAST)
   else $fatal(1, "a_fetch_last");
+  // A group is drained only when its completion floor lies inside the lead
+  // of the stop. Until its seventh stage the fetch limit is that floor.
+  a_drain_floor_inside :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      stopping && fetch_active && !fetch_stage_done[7] && fetch_limit_init == 2'b00 |->
+      {1'b0, fetch_limit} < {1'b0, stop_count} + (TIME_WIDTH + 1)'(COMMIT_LEAD))
+  else $fatal(1, "a_drain_floor_inside");
 
   // A group kept or drained after a stop and inside the stop's lead ends
   // before the hold does, and one outside it is dropped by the judge
