@@ -171,6 +171,19 @@ so the decision uses the margins the commit found at its own acceptance (T -
 command writes for HCE_STOP_HOLD clocks, in which a kept group completes and
 a group still being fetched drains.
 
+A stop drops the group being fetched at once when the pending set holds a
+group or when the completion floor of the fetched group lies outside the
+stop's lead. The floor is the lateness limit, or the completion sample once
+the fetch has found it. Otherwise the fetch finishes and the group is judged
+in the pending set. The floor compare uses the floor of the stop's acceptance
+clock, and the limit of a new playback is loaded three clocks after the
+start's decision. A stop decided in the four clocks after a start would
+therefore read the floor of the previous playback, so such a stop drops the
+first group at once. That group completes no earlier than S0 + S_MIN, which
+lies outside the lead of every stop accepted in the first 16 clocks after
+the start. Without this rule a 12-record group, staged up to 14 clocks after
+its fetch starts, could still be pending after the hold.
+
 Elaboration fails when HCE_HOST_DEPTH + HCE_LAT_APPLY exceeds COMMIT_LEAD /
 4, because a winning cancel or stop must reach the pending set before the
 tap controller takes it.
