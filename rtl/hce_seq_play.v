@@ -204,23 +204,25 @@ module hce_seq_play #(
   // the completion floor lies outside the lead, because then it cannot be
   // inside it. Otherwise its fetch finishes and it is judged in the slot.
   //
-  // The floor compare of a stop decided in the FLOOR_CLOCKS clocks after a
-  // start still reads the floor of the previous playback, so such a stop
-  // drops the first group at once. That group completes no earlier than
-  // S0 + S_MIN, outside the lead of the stop, and its fetch may not be staged
-  // before the hold ends.
-  reg [FLOOR_CLOCKS:1] start_recent_q;
+  // A stop decided in the FLOOR_CLOCKS clocks after a start compares the
+  // floor of the previous playback, so it drops the first group at once.
+  // That group completes no earlier than S0 + S_MIN, outside the stop's lead,
+  // and its fetch could outlast the hold. The window is one flop, so the stop
+  // decision gains a single register input.
+  reg [FLOOR_CLOCKS-1:1] start_recent_q;
+  reg floor_stale_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_recent_q <= {FLOOR_CLOCKS{1'b0}};
+      start_recent_q <= {(FLOOR_CLOCKS - 1) {1'b0}};
+      floor_stale_q  <= 1'b0;
     end else begin
-      start_recent_q <= {start_recent_q[FLOOR_CLOCKS-1:1], play_start};
+      start_recent_q <= {start_recent_q[FLOOR_CLOCKS-2:1], play_start};
+      floor_stale_q  <= play_start | (|start_recent_q);
     end
   end
 
-  wire floor_stale = |start_recent_q;
-  wire stop_abort = ~running | slot_armed | floor_outside | floor_stale | ~fetch_busy;
+  wire stop_abort = ~running | slot_armed | floor_outside | floor_stale_q | ~fetch_busy;
   wire stop_drain = running & ~stop_abort;
   wire drain_done = stopping & ~fetch_busy;
 
