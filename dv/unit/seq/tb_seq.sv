@@ -1044,6 +1044,58 @@ module tb_seq;
     $display("stop during the first fetch checked, %0d drains", drains_seen);
   endtask
 
+  // A write driven at a planned clock without waiting for an earlier one
+  task automatic write_planned(longint kk, bit [14:0] addr, bit [31:0] data);
+    bit ready;
+    do @(posedge clk); while (longint'(regs_count >> 2) != kk - 1);
+    master.write_now(addr, data, 4'hF, ready);
+    if (!ready) fail("write channel busy");
+  endtask
+
+  // Stops one to four clocks after a start whose first group holds 12
+  // records. That group completes no earlier than S0 + S_MIN, so every stop
+  // drops it at once, and a scenario RAM write in the first clock after the
+  // hold and a host commit behind it are accepted. The start and the stop
+  // are written from two threads, because each write waits for its response.
+  task automatic test_stop_after_start();
+    int taken;
+    int taps[$];
+    int drains_before = drains_seen;
+    for (int i = 0; i < 12; i++) taps.push_back(i);
+    for (int round = 0; round < 8; round++) begin
+      longint start_k;
+      longint stop_k;
+      scenario.delete();
+      scenario.push_back(make_group(taps, 64'(S_MIN + 4 * round)));
+      scenario.push_back(make_group('{3}, 900, 1'b1));
+      load_bank(0, 0, BANK_RECORDS, taken);
+      axi_write(A_COMMIT_LO, 32'(4 * (longint'(regs_count >> 2) + 80)), 0);
+      axi_write(A_COMMIT_HI, 32'h0, 0);
+      start_k = longint'(regs_count >> 2) + 6;
+      stop_k  = start_k + 1 + round % 4;
+      fork
+        write_planned(start_k, A_PLAY_CTRL, 32'h1);
+        write_planned(stop_k, A_PLAY_CTRL, 32'h4);
+      join
+
+      // Both answers are in before the hold ends
+      wait_clocks(8);
+      if (last_write_k != stop_k) fail($sformatf("stop accepted at E(%0d)", last_write_k));
+      if (expected_bresp.size() < 2 || expected_bresp[0] != OKAY || expected_bresp[1] != OKAY)
+        fail($sformatf("start or stop answered %p by the model, round %0d", expected_bresp, round));
+      void'(expected_bresp.pop_front());
+      void'(expected_bresp.pop_front());
+      if (master.last_bresp != 2'(OKAY)) fail("stop not answered OKAY");
+
+      // First clock after the hold
+      write_at(stop_k + STOP_HOLD + 1, A_SCEN + 15'(8), scenario[0].records[0][2]);
+      axi_write(A_COMMIT_CTRL, 32'h1, 0);
+      wait_quiet();
+    end
+    if (drains_seen != drains_before) fail("a stop right after a start drained the first group");
+    $display("stop right after a start checked");
+  endtask
+
   task automatic test_random(int rounds);
     for (int round = 0; round < rounds; round++) begin
       int groups = $urandom_range(5, 30);
@@ -1080,6 +1132,7 @@ module tb_seq;
     test_overflow();
     test_arm_lead();
     test_stop_drain();
+    test_stop_after_start();
     test_swaps(40, 700, 4, 1, 1'b0);
     test_swaps(16, 140, 3, 2, 1'b1);
     test_reads_during_playback();
