@@ -73,8 +73,8 @@ simulation figures come from the RTL in the simulator.
 | Noise sequence against its software model | bit exact, 2^20 values | bit exact, 2,187,184 values | `make unit-noise` |
 | Noise at both DAC outputs with no signal against the reference model | bit exact, 2^20 samples | bit exact, 2^20 samples an output, both builds | `make top-noise_bits`, `make array-noise_bits` |
 | Noise power at the DAC, 3.0, 300 and 6,000 LSB rms, worst of 4 seeds and both outputs | 0.1 dB | +0.045, -0.021, +0.035 dB (Duplex and Array alike) | `make top-noise_power`, `make array-noise_power` |
-| Duplex top-level runs, every DAC word, response and read compared with the reference model | all pass | 118 of 123, the 5 stop drain runs failing as a known issue | `make test-top` |
-| Array top-level runs, both outputs compared with the reference model | all pass | 90 of 95, the 5 stop drain runs failing as a known issue | `make test-array` |
+| Duplex top-level runs, every DAC word, response and read compared with the reference model | all pass | 123 of 123 | `make test-top` |
+| Array top-level runs, both outputs compared with the reference model | all pass | 95 of 95 | `make test-array` |
 | Relative phase and delay between the Array outputs | within tolerance | 0.072 degree and 0.12 ps worst over 4 seeds | `make test-array` (relative_phase) |
 | Host writes accepted, burst with BREADY high | one a clock | 1.000 writes per clock | `make top-play_swaps` |
 | Refill of a 128-record bank with its arm write | | 2,049 clocks | `make top-play_swaps` |
@@ -130,7 +130,6 @@ their time compares were split, and were not laid out again.
 | Timing at 450 MHz not met at full size | After two attempts the full-size synthesis misses the clock in both builds, by -386.6 ps (Duplex) and -394.1 ps (Array) in the timing report and -90 ps and -43 ps in the layout estimate (tables above, `make synth`). The worst paths are the Farrow subfilter stage that forms the constant products of the window's pair sums, the tap controller's single-cycle loops, the first partial products of the combiner's coefficient multiply, the noise source's scale and transform products and a few sequencer paths. Every unit or slice laid out alone meets timing at both corners, but no full-size build was laid out. A rework that put the Farrow constant products and Horner steps, the combiner, rotation and noise transform products in carry-save form and split the tap controller's loops over two clocks reached -56.1 ps in the timing report and +119 ps in the layout estimate for Duplex, but it made the design about ten times larger for Verilator (lint took 28 minutes, and the coverage build wrote 1.9 GB of C++ that could not be compiled in the CI time), so it is not in this release. The sequencer's split time compares and the host module are in. |
 | Layout at reduced sizes | The tap controller, delay memory and Farrow bank were laid out as one slice each, noise source 1 was not laid out (it differs from source 0 only in its addend), and no build was laid out whole. The combiner meets timing only with repair margins of 40 ps setup and 15 ps hold set for it alone in `pnr/units.mk`. Hold slack at BC is 2 to 12 ps on every unit. The host module was not laid out after its time compares were split. |
 | Three sequencer properties bounded | That the drain after a stop ends inside the 15-clock hold, that a cancel drops only a host commit, and that no host write shares a bank with the fetch are proved to depth 80 only, and the local and fetch proofs assume them. The unbounded proof that a group reaches the pending set in time (task time of `formal/hce_seq.sby`) did not finish in 20 minutes and is not in CI. Two attempts at k-induction to depth 20 with invariants over the pending set, playback state, bank ownership, fetch state and stop hold passed the base case to depth 20, but induction failed on the lateness limit of the fetch after a start (first attempt: the first fetch waiting for its bank, second: the limit taken from the start time), and each run took about 15 minutes beside other jobs. The invariants run in simulation as assertions of the sequencer checker. |
-| Drain past the hold at full size | A stop accepted one or two clocks after a start whose first group holds 12 records leaves the drained group pending in the sequencer one clock after the 15-clock hold has ended, and the sequencer checker stops the run (assertion a_drain_slot_hold). Every run of stop_drain and stop_drain_random fails this way in both builds (`make top-stop_drain`, `make array-stop_drain`), and the ten runs are listed as known issues. No effect reached the host. With the sequencer checker left out of the file list, the same tests passed on 2 and 6 seeds in Duplex and 2 and 4 seeds in Array, with every response, flag, register read and DAC word equal to the reference model and to the specification, including a bank arm, host commit, staging write, scenario RAM write and second stop in the first clock after the hold and a start in the clock after that. The proofs run with groups of 2 records and do not reach this case. |
 | One sequencer branch not covered | 143 of 144 sequencer branches are hit (`make coverage`). |
 | Mutants M12 and M32 waived | Reset values that no reachable state reads (dv/mutants/waivers.tsv). |
 | Unit synthesis needs a flat file list | `make synth` does not follow a `-f` line inside `SYNTH_F`, so a layout wrapper synthesized alone with `SYNTH_F=pnr/units.f` stops with an error, and its sources must be listed in one flat file. |
