@@ -84,56 +84,63 @@ simulation figures come from the RTL in the simulator.
 | Test plan cover points | all hit | 26 of 26 | `make coverage` |
 | Sequencer proofs at small sizes with a host write and read every clock: commit order, atomicity, nothing lost or applied twice, host port decisions | pass | pass: k-induction depth 20, three by PDR, three properties bounded to depth 80, cover reached | `make formal` |
 | Mutants killed or proved equivalent | at least 30 rows, half control, at most 2 waived | 39 rows, 20 in control: 33 killed, 4 proved equivalent, 2 waived | `make mutants` |
-| Worst setup slack, Duplex, ASAP7 slow corner, 450 MHz | 0 ps | -386.6 ps (timing report), -90 ps (layout estimate) | `make synth` |
-| Worst setup slack, Array, ASAP7 slow corner, 450 MHz | 0 ps | -394.1 ps (timing report), -43 ps (layout estimate) | `make synth SYNTH_BUILD=ARRAY` |
-| Duplex cells, registers and area after synthesis | | 2.83 M cells, 535,430 registers, 599,403 um2, 592 macros | `make synth` |
-| Array cells, registers and area after synthesis | | 2.88 M cells, 519,512 registers, 523,782 um2, 304 macros | `make synth SYNTH_BUILD=ARRAY` |
+| Worst setup slack, Duplex, ASAP7 slow corner, 450 MHz | 0 ps | +22.5 ps (timing report), +241 ps (layout estimate), no failing endpoint, clock not relaxed | `make synth` |
+| Worst setup slack, Array, ASAP7 slow corner, 450 MHz | 0 ps | +18.0 ps (timing report), +89 ps (layout estimate), no failing endpoint, clock not relaxed | `make synth SYNTH_BUILD=ARRAY` |
+| Duplex cells, registers and area after synthesis | | 3.48 M cells, 620,989 registers, 684,040 um2, 592 macros | `make synth` |
+| Array cells, registers and area after synthesis | | 3.54 M cells, 600,959 registers, 610,615 um2, 304 macros | `make synth SYNTH_BUILD=ARRAY` |
 | Full-size Duplex netlist, started from X, single_tap against the reference model | pass, control outputs known after reset | pass, 5,264 DAC words, AXI valids and readys and irq known | `make synth`, then `make gate-single_tap` |
 
 The worst setup slack of each unit in the full-size synthesis (timing
-report, ps) is listed in the following table. It was measured before the
-register unit and the sequencer were joined in one host module and their
-time compares were split.
+report, ps) is listed in the following table. Both builds were synthesized at
+high effort with the clock not relaxed. The Array run was made before the
+last sequencer change (one register that marks the four clocks after a start,
+see doc/design.rst, hce_seq), and was not repeated.
 
 | Unit | Duplex cells | Duplex worst | Duplex failing endpoints | Array cells | Array worst | Array failing endpoints |
 |---|---|---|---|---|---|---|
-| Register unit | 5,395 | +293.8 | 0 | 5,371 | +18.2 | 0 |
-| Sequencer | 47,634 | -155.8 | 17 | 46,026 | -150.4 | 18 |
-| Tap controller | 438,844 | -250.6 | 1,735 | 669,846 | -394.1 | 3,898 |
-| Delay memory (each) | 188,327 | +522.6 | 0 | 185,682 | +472.4 | 0 |
-| Farrow bank (Duplex: one, two inputs; Array: each) | 1,427,131 | -386.6 | 11,212 | 722,771 | -386.9 | 4,785 |
-| Combiner (each) | 160,719 | -193.3 | 953 | 160,738 | -186.1 | 937 |
-| Noise source (worse of two) | 104,537 | -267.4 | 34 | 104,893 | -313.7 | 34 |
+| Host module (register unit and sequencer) | 51,383 | +255.4 | 0 | 50,671 | +376.2 | 0 |
+| Tap controller | 634,443 | +22.5 | 0 | 906,286 | +18.0 | 0 |
+| Delay memory (each) | 188,327 | +522.6 | 0 | 185,475 | +544.4 | 0 |
+| Farrow bank (Duplex: one, two inputs; Array: each) | 1,771,302 | +275.6 | 0 | 878,492 | +275.6 | 0 |
+| Combiner (each) | 209,766 | +389.3 | 0 | 209,746 | +389.4 | 0 |
+| Noise source (worse of two) | 111,916 | +190.5 | 0 | 112,403 | +190.5 | 0 |
+
+The worst path of both builds is the first clock of the delay accumulator's
+two-clock sum (the rate into the low 24 bits, `g_far[5].low_q`), which
+synthesis builds as a ripple adder.
 
 Each unit, or a slice of it where the unit is past the size of one run, was
 laid out alone under `syn/hce_unit.sdc` at 450 MHz, with separate minimum and
 maximum delays on every port, and timed at the slow (WC) and fast (BC)
 corners after routing. The results, from `make pnr-<unit>` and
 `pnr/report.py`, are listed in the following table. Every routed netlist was
-proved equal to its RTL by the equivalence checker. The register unit and
-the sequencer were laid out before they were joined in one host module and
-their time compares were split, and were not laid out again.
+proved equal to its RTL by the equivalence checker. The host module was laid
+out before the register that marks the four clocks after a start was added.
+The combiner was laid out before the carry-save module was rebuilt as one
+instance per level, which leaves its logic as it was (the three combiner
+modules that use it were proved equal, old against new, by Yosys's
+equivalence pass outside the make targets), and it was not laid out again.
 
 | Unit laid out | Cells | Macros | WC setup / hold ps | BC setup / hold ps | Reset recovery / removal ps (WC; BC) | Router DRC | Nets routed | Equivalent |
 |---|---|---|---|---|---|---|---|---|
-| Register unit and sequencer (hce_host), whole | 72,861 | 16 | 159 / 40 | 943 / 5 | 424 / 294; 1,190 / 130 | 0 | 74,462 of 74,462 | yes |
-| Tap controller, one tap | 45,025 | 0 | 285 / 44 | 1,238 / 4 | 1,519 / 106; 1,723 / 38 | 0 | 49,652 of 49,652 | yes |
+| Register unit and sequencer (hce_host), whole | 69,032 | 16 | 696 / 49 | 1,103 / 7 | 745 / 265; 1,348 / 120 | 0 | 70,621 of 70,621 | yes |
+| Tap controller, one tap | 63,519 | 0 | 677 / 41 | 1,363 / 3 | 1,188 / 153; 1,571 / 61 | 0 | 71,069 of 71,069 | yes |
 | Delay memory, head and one of 12 replicas | 31,945 | 24 | 992 / 46 | 1,424 / 5 | 1,424 / 173; 1,673 / 70 | 0 | 33,623 of 33,623 | yes |
-| Farrow bank, one two-input lane of 48 | 43,352 | 0 | 148 / 40 | 1,160 / 2 | no reset | 0 | 56,085 of 56,085 | yes |
-| Combiner, whole | 228,103 | 0 | 290 / 48 | 1,235 / 12 | 1,236 / 141; 1,586 / 52 | 0 | 274,624 of 274,624 | yes |
-| Noise source 0, whole | 117,453 | 0 | 376 / 42 | 1,299 / 4 | 1,422 / 204; 1,653 / 97 | 0 | 140,579 of 140,579 | yes |
+| Farrow bank, one two-input lane of 48 | 50,931 | 0 | 583 / 41 | 1,308 / 4 | no reset | 0 | 65,822 of 65,822 | yes |
+| Combiner, whole | 276,218 | 0 | 482 / 56 | 1,344 / 10 | 1,142 / 140; 1,534 / 50 | 0 | 346,956 of 346,956 | yes |
+| Noise source 0, whole | 124,871 | 0 | 382 / 46 | 1,315 / 4 | 1,083 / 201; 1,499 / 97 | 0 | 149,634 of 149,634 | yes |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Timing at 450 MHz not met at full size | After two attempts the full-size synthesis misses the clock in both builds, by -386.6 ps (Duplex) and -394.1 ps (Array) in the timing report and -90 ps and -43 ps in the layout estimate (tables above, `make synth`). The worst paths are the Farrow subfilter stage that forms the constant products of the window's pair sums, the tap controller's single-cycle loops, the first partial products of the combiner's coefficient multiply, the noise source's scale and transform products and a few sequencer paths. Every unit or slice laid out alone meets timing at both corners, but no full-size build was laid out. A rework that put the Farrow constant products and Horner steps, the combiner, rotation and noise transform products in carry-save form and split the tap controller's loops over two clocks reached -56.1 ps in the timing report and +119 ps in the layout estimate for Duplex, but it made the design about ten times larger for Verilator (lint took 28 minutes, and the coverage build wrote 1.9 GB of C++ that could not be compiled in the CI time), so it is not in this release. The sequencer's split time compares and the host module are in. |
-| Layout at reduced sizes | The tap controller, delay memory and Farrow bank were laid out as one slice each, noise source 1 was not laid out (it differs from source 0 only in its addend), and no build was laid out whole. The combiner meets timing only with repair margins of 40 ps setup and 15 ps hold set for it alone in `pnr/units.mk`. Hold slack at BC is 2 to 12 ps on every unit. The host module was not laid out after its time compares were split. |
+| Thin setup margins at full size | Both builds meet 450 MHz at full size, but by +22.5 ps (Duplex) and +18.0 ps (Array) in the timing report (`make synth`), and no build was laid out whole. The paths nearest the clock, found in the full-size and unit runs, are the first clock of the delay accumulator's two-clock sum (a 24-bit ripple add from the rate register), the sequencer's apply lane, which fans out to every tap's commit selects in one clock (+269 ps at the border of the one-tap slice), the staging-set clear of the host module, which fans out to 6,144 staging bits (+325 ps in the unit), and the noise transform's stage-6 add (+276 ps in the unit). The upper 32-bit increments of the timebase counters are 29 to 32 logic levels deep, though about 530 ps from the clock in the unit run. |
+| Layout at reduced sizes | The tap controller, delay memory and Farrow bank were laid out as one slice each, noise source 1 was not laid out (it differs from source 0 only in its addend), and no build was laid out whole. The combiner meets timing only with repair margins of 40 ps setup and 15 ps hold set for it alone in `pnr/units.mk`. Hold slack at BC is 3 to 10 ps on every unit. The host module's layout row is from the RTL before its last change (one register), and the combiner's from the carry-save module before its rebuild, which gives the same logic. |
 | Three sequencer properties bounded | That the drain after a stop ends inside the 15-clock hold, that a cancel drops only a host commit, and that no host write shares a bank with the fetch are proved to depth 80 only, and the local and fetch proofs assume them. The unbounded proof that a group reaches the pending set in time (task time of `formal/hce_seq.sby`) did not finish in 20 minutes and is not in CI. Two attempts at k-induction to depth 20 with invariants over the pending set, playback state, bank ownership, fetch state and stop hold passed the base case to depth 20, but induction failed on the lateness limit of the fetch after a start (first attempt: the first fetch waiting for its bank, second: the limit taken from the start time), and each run took about 15 minutes beside other jobs. The invariants run in simulation as assertions of the sequencer checker. |
 | One sequencer branch not covered | 143 of 144 sequencer branches are hit (`make coverage`). |
 | Mutants M12 and M32 waived | Reset values that no reachable state reads (dv/mutants/waivers.tsv). |
 | Unit synthesis needs a flat file list | `make synth` does not follow a `-f` line inside `SYNTH_F`, so a layout wrapper synthesized alone with `SYNTH_F=pnr/units.f` stops with an error, and its sources must be listed in one flat file. |
-| Full-size synthesis needs about 14 GB | It took about 20 minutes on 8 cores at high effort, and was killed once for lack of memory beside other jobs. |
+| Full-size synthesis needs about 16 GB | The Duplex run took 32 minutes on 6 threads with a peak of 16.0 GB, and the Array run 16 minutes with 7.9 GB (`make synth`). A run beside other large jobs on a 24 GB machine was killed for lack of memory. |
 
 ## Documents
 
