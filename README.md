@@ -73,17 +73,17 @@ simulation figures come from the RTL in the simulator.
 | Noise sequence against its software model | bit exact, 2^20 values | bit exact, 2,187,184 values | `make unit-noise` |
 | Noise at both DAC outputs with no signal against the reference model | bit exact, 2^20 samples | bit exact, 2^20 samples an output, both builds | `make top-noise_bits`, `make array-noise_bits` |
 | Noise power at the DAC, 3.0, 300 and 6,000 LSB rms, worst of 4 seeds and both outputs | 0.1 dB | +0.045, -0.021, +0.035 dB (Duplex and Array alike) | `make top-noise_power`, `make array-noise_power` |
-| Duplex top-level runs, every DAC word, response and read compared with the reference model | all pass | 123 of 123 | `make test-top` |
-| Array top-level runs, both outputs compared with the reference model | all pass | 95 of 95 | `make test-array` |
+| Duplex top-level runs, every DAC word, response and read compared with the reference model | all pass | 139 of 139 | `make test-top` |
+| Array top-level runs, both outputs compared with the reference model | all pass | 114 of 114 | `make test-array` |
 | Relative phase and delay between the Array outputs | within tolerance | 0.072 degree and 0.12 ps worst over 4 seeds | `make test-array` (relative_phase) |
 | Host writes accepted, burst with BREADY high | one a clock | 1.000 writes per clock | `make top-play_swaps` |
 | Refill of a 128-record bank with its arm write | | 2,049 clocks | `make top-play_swaps` |
 | Sustained playback, 128 records per (2,048 + 1 + D + COMMIT_LEAD / 4 + h) clocks, D = 3, h = 100 | no underrun over 4 refills | no underrun, and one clock faster underruns as predicted | `make top-play_swaps`, `make top-play_swaps_fast` |
 | Register read and write response, BREADY and RREADY high | | R at k + 6, B at k + 5, slowest scenario RAM read 8 clocks, both builds | `make top-read_queue`, `make array-read_queue` |
-| Line and branch coverage of the RTL, both builds' units and the Duplex top | 90 % | 100 % of 1,059 lines, 99.8 % of 476 branches, the noise source's constant functions left out (dv/coverage/exclusions.txt) | `make coverage` |
-| Test plan cover points | all hit | 26 of 26 | `make coverage` |
+| Line and branch coverage of the RTL, both builds' units and the Duplex top | 90 % | 99.3 % of 1,098 lines, 99.8 % of 534 branches, the noise source's constant functions left out (dv/coverage/exclusions.txt) | `make coverage` |
+| Test plan cover points | all hit | 34 of 34 | `make coverage` |
 | Sequencer proofs at small sizes with a host write and read every clock: commit order, atomicity, nothing lost or applied twice, host port decisions | pass | pass: k-induction depth 20, three by PDR, three properties bounded to depth 80, cover reached | `make formal` |
-| Mutants killed or proved equivalent | at least 30 rows, half control, at most 2 waived | 39 rows, 20 in control: 33 killed, 4 proved equivalent, 2 waived | `make mutants` |
+| Mutants killed or proved equivalent | at least 30 rows, half control, at most 2 waived | 33 rows, 18 in control: 30 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack, Duplex, ASAP7 slow corner, 450 MHz | 0 ps | +22.5 ps (timing report), +241 ps (layout estimate), no failing endpoint, clock not relaxed | `make synth` |
 | Worst setup slack, Array, ASAP7 slow corner, 450 MHz | 0 ps | +18.0 ps (timing report), +89 ps (layout estimate), no failing endpoint, clock not relaxed | `make synth SYNTH_BUILD=ARRAY` |
 | Duplex cells, registers and area after synthesis | | 3.48 M cells, 620,989 registers, 684,040 um2, 592 macros | `make synth` |
@@ -137,7 +137,7 @@ equivalence pass outside the make targets), and it was not laid out again.
 | Thin setup margins at full size | Both builds meet 450 MHz at full size, but by +22.5 ps (Duplex) and +18.0 ps (Array) in the timing report (`make synth`), and no build was laid out whole. The paths nearest the clock, found in the full-size and unit runs, are the first clock of the delay accumulator's two-clock sum (a 24-bit ripple add from the rate register), the sequencer's apply lane, which fans out to every tap's commit selects in one clock (+269 ps at the border of the one-tap slice), the staging-set clear of the host module, which fans out to 6,144 staging bits (+325 ps in the unit), and the noise transform's stage-6 add (+276 ps in the unit). The upper 32-bit increments of the timebase counters are 29 to 32 logic levels deep, though about 530 ps from the clock in the unit run. |
 | Layout at reduced sizes | The tap controller, delay memory and Farrow bank were laid out as one slice each, noise source 1 was not laid out (it differs from source 0 only in its addend), and no build was laid out whole. The combiner meets timing only with repair margins of 40 ps setup and 15 ps hold set for it alone in `pnr/units.mk`. Hold slack at BC is 3 to 10 ps on every unit. The host module's layout row is from the RTL before its last change (one register), and the combiner's from the carry-save module before its rebuild, which gives the same logic. |
 | Three sequencer properties bounded | That the drain after a stop ends inside the 15-clock hold, that a cancel drops only a host commit, and that no host write shares a bank with the fetch are proved to depth 80 only, and the local and fetch proofs assume them. The unbounded proof that a group reaches the pending set in time (task time of `formal/hce_seq.sby`) did not finish in 20 minutes and is not in CI. Two attempts at k-induction to depth 20 with invariants over the pending set, playback state, bank ownership, fetch state and stop hold passed the base case to depth 20, but induction failed on the lateness limit of the fetch after a start (first attempt: the first fetch waiting for its bank, second: the limit taken from the start time), and each run took about 15 minutes beside other jobs. The invariants run in simulation as assertions of the sequencer checker. |
-| One sequencer branch not covered | 143 of 144 sequencer branches are hit (`make coverage`). |
+| One sequencer branch and eight tap rotation lines not covered | 143 of 144 sequencer branches are hit (`make coverage`). The eight lines are the body of a constant function of rtl/hce_tap_rotate.v (sign_fix), which runs only during elaboration and has no coverage pragma around it, unlike the noise source's. |
 | Mutants M12 and M32 waived | Reset values that no reachable state reads (dv/mutants/waivers.tsv). |
 | Unit synthesis needs a flat file list | `make synth` does not follow a `-f` line inside `SYNTH_F`, so a layout wrapper synthesized alone with `SYNTH_F=pnr/units.f` stops with an error, and its sources must be listed in one flat file. |
 | Full-size synthesis needs about 16 GB | The Duplex run took 32 minutes on 6 threads with a peak of 16.0 GB, and the Array run 16 minutes with 7.9 GB (`make synth`). A run beside other large jobs on a 24 GB machine was killed for lack of memory. |
