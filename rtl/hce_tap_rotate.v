@@ -138,7 +138,9 @@ module hce_tap_rotate (
   // sign bit of the magnitude takes ~gain plus one. Each row is biased by
   // 2^(GB - 1) to make it positive, and SIGN_FIX takes the biases back. k1
   // carries the rounding half, because both parts use it once. No carry is
-  // propagated in this stage.
+  // propagated in this stage. The constant function runs during elaboration
+  // only, so it is left out of coverage.
+  /* verilator coverage_off */
   function [PW-1:0] sign_fix;
     input integer rows;
     reg [PW-1:0] one;
@@ -151,6 +153,7 @@ module hce_tap_rotate (
       end
     end
   endfunction
+  /* verilator coverage_on */
 
   localparam [PW-1:0] SIGN_FIX = sign_fix(MW);
   localparam [PW-1:0] ROUND_HALF = 1 << (COEF_SHIFT - 1);

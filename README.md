@@ -137,7 +137,7 @@ equivalence pass outside the make targets), and it was not laid out again.
 | Thin setup margins at full size | Both builds meet 450 MHz at full size, but by +22.5 ps (Duplex) and +18.0 ps (Array) in the timing report (`make synth`), and no build was laid out whole. The paths nearest the clock, found in the full-size and unit runs, are the first clock of the delay accumulator's two-clock sum (a 24-bit ripple add from the rate register), the sequencer's apply lane, which fans out to every tap's commit selects in one clock (+269 ps at the border of the one-tap slice), the staging-set clear of the host module, which fans out to 6,144 staging bits (+325 ps in the unit), and the noise transform's stage-6 add (+276 ps in the unit). The upper 32-bit increments of the timebase counters are 29 to 32 logic levels deep, though about 530 ps from the clock in the unit run. |
 | Layout at reduced sizes | The tap controller, delay memory and Farrow bank were laid out as one slice each, noise source 1 was not laid out (it differs from source 0 only in its addend), and no build was laid out whole. The combiner meets timing only with repair margins of 40 ps setup and 15 ps hold set for it alone in `pnr/units.mk`. Hold slack at BC is 3 to 10 ps on every unit. The host module's layout row is from the RTL before its last change (one register), and the combiner's from the carry-save module before its rebuild, which gives the same logic. |
 | Three sequencer properties bounded | That the drain after a stop ends inside the 15-clock hold, that a cancel drops only a host commit, and that no host write shares a bank with the fetch are proved to depth 80 only, and the local and fetch proofs assume them. The unbounded proof that a group reaches the pending set in time (task time of `formal/hce_seq.sby`) did not finish in 20 minutes and is not in CI. Two attempts at k-induction to depth 20 with invariants over the pending set, playback state, bank ownership, fetch state and stop hold passed the base case to depth 20, but induction failed on the lateness limit of the fetch after a start (first attempt: the first fetch waiting for its bank, second: the limit taken from the start time), and each run took about 15 minutes beside other jobs. The invariants run in simulation as assertions of the sequencer checker. |
-| One sequencer branch and eight tap rotation lines not covered | 143 of 144 sequencer branches are hit (`make coverage`). The eight lines are the body of a constant function of rtl/hce_tap_rotate.v (sign_fix), which runs only during elaboration and has no coverage pragma around it, unlike the noise source's. |
+| One sequencer branch not covered | 143 of 144 sequencer branches are hit (`make coverage`). |
 | Mutants M12 and M32 waived | Reset values that no reachable state reads (dv/mutants/waivers.tsv). |
 | Unit synthesis needs a flat file list | `make synth` does not follow a `-f` line inside `SYNTH_F`, so a layout wrapper synthesized alone with `SYNTH_F=pnr/units.f` stops with an error, and its sources must be listed in one flat file. |
 | Full-size synthesis needs about 16 GB | The Duplex run took 32 minutes on 6 threads with a peak of 16.0 GB, and the Array run 16 minutes with 7.9 GB (`make synth`). A run beside other large jobs on a 24 GB machine was killed for lack of memory. |
