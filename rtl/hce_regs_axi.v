@@ -2,7 +2,9 @@
 // hce_regs_axi.v  AXI4-Lite front end with credit and response queues
 // ============================================================================
 
-module hce_regs_axi (
+module hce_regs_axi #(
+    parameter RAM_READS = 1
+) (
     clk,
     rst_n,
     s_axi_awaddr,
@@ -94,7 +96,9 @@ module hce_regs_axi (
   // The ready outputs come from registers, so a handshake completes only when
   // the request can enter the pipeline in that clock. While a scenario RAM
   // read is outstanding nothing else is taken, which lets it issue after
-  // every earlier write without a bypass.
+  // every earlier write without a bypass. With RAM_READS clear the top
+  // address bit is an ordinary address bit, so every read keeps the fixed
+  // latency of the register reads.
   reg wr_credit_q;
   reg rd_credit_q;
   reg aw_held_q;
@@ -113,7 +117,7 @@ module hce_regs_axi (
   wire b_hs = s_axi_bvalid & s_axi_bready;
   wire r_hs = s_axi_rvalid & s_axi_rready;
   wire wr_accept = (aw_held_q | aw_hs) & (w_held_q | w_hs);
-  wire ram_read = ar_hs & s_axi_araddr[AW-1];
+  wire ram_read = ar_hs & s_axi_araddr[AW-1] & (RAM_READS != 0);
 
   wire ram_out_nxt = (ram_out_q & ~ram_done) | ram_read;
   wire [WRITE_BITS:0] wr_level_nxt = wr_level_q + {{WRITE_BITS{1'b0}}, wr_accept} -
