@@ -759,7 +759,8 @@ static void test_scale(void)
 }
 
 /* Four symbols: A(5) = 1 + 2 + 3 + 4, the last sample of the run (lane 3)
- * counts, the samples just before and after do not */
+ * counts, the samples just before and after do not. The second run has
+ * c(0) = -1, so h = -A. */
 static void test_accumulation(void)
 {
     long long k;
@@ -772,6 +773,9 @@ static void test_accumulation(void)
     stim_put(111, 2000, 0);
     stim_put(112 + 256, 2000, 0);
     stim_put(112 + 256 + 5, 2000, 0);
+    for (s = 0; s < 4; s++)
+        stim_put(1636 + 64 * s + 5, s + 1, -(s + 1));
+    stim_put(1636 + 255, 7, 7);
 
     k = configure(0, &single_plus);
     WRITE_OK(k, A_SYMBOLS, 4u);
@@ -783,6 +787,13 @@ static void test_accumulation(void)
     EXPECT_CIR(327, 63, 7, 7);
     EXPECT_CIR(329, 0, 0, 0);
     EXPECT_CIR(331, 4, 0, 0);
+
+    WRITE_OK(400, A_CODE0, 0x3u);
+    WRITE_OK(401, A_CTRL, CTRL_NOW);
+    EXPECT_RUN(1636, 472, 704);
+    EXPECT(704, A_PEAK_INDEX, 5u);
+    EXPECT_CIR(705, 5, -10, 10);
+    EXPECT_CIR(707, 63, -7, -7);
 }
 
 /* Start at clock 1,000,000,016 + 16 with START_TIME = 0x1_0000_0040 */
