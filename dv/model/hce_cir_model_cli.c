@@ -297,6 +297,12 @@ int main(int argc, char **argv)
     resp = hce_cir_model_write(clock_now, A_CTRL, 2, 0xF);
     hce_cir_model_read(clock_now, A_STATUS, &data);
     status = (uint32_t)data;
+
+    p = 4 * run.k * run.s;
+    if (resp == HCE_CIR_MODEL_OKAY && run.x_count != run.n * p) {
+        fprintf(stderr, "%ld samples for N P = %lld\n", run.x_count, run.n * p);
+        return 2;
+    }
     printf("start %d 0x%02x\n", resp, status);
     if (resp != HCE_CIR_MODEL_OKAY)
         return 0;
@@ -306,12 +312,6 @@ int main(int argc, char **argv)
         return 1;
     }
     printf("run %llu %lld %lld\n", (unsigned long long)run.t0, m_last, d);
-
-    p = 4 * run.k * run.s;
-    if (run.x_count != run.n * p) {
-        fprintf(stderr, "%ld samples for N P = %lld\n", run.x_count, run.n * p);
-        return 2;
-    }
 
     /* Input words, the idle clocks before the run are left out */
     m0 = (long long)(run.t0 / 4);
