@@ -88,7 +88,7 @@ static void check(int ok, int line, const char *format, ...)
 /* ----------------------------------------------------------------------------
  * Stimulus and requests
  * ---------------------------------------------------------------------------- */
-#define STIM_SAMPLES  65536
+#define STIM_SAMPLES  262144
 
 static uint64_t  stim_base;
 static int16_t   stim_i[STIM_SAMPLES];
@@ -796,6 +796,25 @@ static void test_accumulation(void)
     EXPECT_CIR(707, 63, -7, -7);
 }
 
+/* 2,048 symbols, 32,768 words, all given ahead of the next request */
+static void test_words_ahead(void)
+{
+    long long k;
+    int s;
+
+    begin("input words ahead of requests", 0);
+    for (s = 0; s < 2048; s++)
+        stim_put(112 + 64 * s + 10, 1, -1);
+    k = configure(0, &single_plus);
+    WRITE_OK(k, A_SYMBOLS, 2048u);
+    WRITE_OK(20, A_CTRL, CTRL_NOW);
+    EXPECT_RUN(112, 28 + 32768 - 1, 28 + 32768 - 1 + 232);
+    EXPECT(33027, A_STATE, 0x105u);
+    EXPECT(33028, A_PEAK_INDEX, 10u);
+    EXPECT(33029, A_PEAK_LO, 2u * 2048 * 2048);
+    EXPECT_CIR(33030, 10, 2048, -2048);
+}
+
 /* Start at clock 1,000,000,016 + 16 with START_TIME = 0x1_0000_0040 */
 static void test_large_time(void)
 {
@@ -1224,6 +1243,7 @@ int main(void)
     test_peak_ties();
     test_scale();
     test_accumulation();
+    test_words_ahead();
     test_large_time();
     test_start_modes();
     test_trigger_boundary();
