@@ -204,8 +204,6 @@ static void take_params(struct hce_cir_params *par)
         uint32_t entry = cm->code[i / 16] >> (2 * (i % 16)) & 3u;
         par->code[i] = !(entry & 1u) ? 0 : (entry & 2u) ? -1 : 1;
     }
-    for (i = par->k > 0 ? par->k : 0; i < HCE_CIR_K_MAX; i++)
-        par->code[i] = 0;
 }
 
 static void accumulate(int64_t clock)
