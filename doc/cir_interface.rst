@@ -289,7 +289,8 @@ tau = delta mod P, so TS is the time of the edge within the first accumulated
 symbol.
 
 When NOT_FOUND is set, tau_e, p(tau_e), p_b, g and TS read as zero and
-EDGE_AT_START is clear.
+EDGE_AT_START is clear, while s, t0, tau_pk, p_pk, q and T are reported as
+defined above.
 
 Registers
 =========
@@ -318,7 +319,7 @@ Offset   Name         Access  Reset         Fields
 0x0004   LEADS        RO      0x0808        [7:0] L0, [15:8] L1 in clocks
 0x0008   DONE_FIXED   RO      200           [15:0] F in clocks
 0x0020   STATUS       W1C     0             Sticky flags, section 5.4
-0x0024   IRQ_EN       RW      0             Interrupt enable per STATUS bit
+0x0024   IRQ_EN       RW      0             [4:0] interrupt enable per STATUS bit
 0x0030   COUNT_LO     RO      0             Sample count, low word
 0x0034   COUNT_HI     RO      0             Sample count, high word
 0x0038   TRIG_LO      RO      0             Trigger time, low word
@@ -387,8 +388,8 @@ E(x + 6), the same edge for every x.
 
 ``trigger`` passes through a two-flop synchronizer. When ``trigger`` is seen
 high at edge E(t) by the first flop after being seen low at E(t - 1), the
-trigger time 4t is stored in TRIG_LO and TRIG_HI, and the capture is an event
-of clock t + 1. In simulation an input changed away from the clock edge is
+trigger time 4t is captured as an event of clock t + 1: from then on TRIG_LO
+and TRIG_HI hold 4t and TRIG is set. In simulation an input changed away from the clock edge is
 seen at the next edge.
 
 Configuration registers
