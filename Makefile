@@ -27,6 +27,7 @@ TOPS    := duplex
 all: check
 
 include dv/model/model.mk
+include dv/model/cir_model.mk
 include dv/tests.mk
 include dv/tests_array.mk
 include dv/accuracy/accuracy.mk
@@ -38,13 +39,13 @@ include dv/coverage.mk
 # Continuous integration
 # ============================================================================
 
-CHECK_STEPS := lint elab model-selftest unit test-top test-array accuracy latency noise-stats coverage formal mutants
+CHECK_STEPS := lint elab model-selftest cir-model-selftest unit test-top test-array accuracy latency noise-stats coverage formal mutants
 CHECK_BUILD := $(BUILD)/check
 
 # Start order, longest first, so that the short steps fill the slots behind
 # the long ones
 CHECK_ORDER := mutants coverage formal test-top test-array accuracy noise-stats lint latency unit \
-               model-selftest elab
+               model-selftest cir-model-selftest elab
 CHECK_ORDER += $(filter-out $(CHECK_ORDER),$(CHECK_STEPS))
 
 # Every step runs beside the others on the JOBS slots, and writes its log to
