@@ -8,8 +8,12 @@ rtl/hce_csa.v
 rtl/hce_cir_regs.v
 rtl/hce_cir_ctrl.v
 rtl/hce_cir_accum.v
+rtl/hce_cir_corr_seq.v
+rtl/hce_cir_corr_chain.v
 rtl/hce_cir_corr.v
 rtl/hce_cir_mem.v
+rtl/hce_cir_detect_power.v
+rtl/hce_cir_detect_product.v
 rtl/hce_cir_detect.v
 rtl/hce_cir_stamp.v
 rtl/hce_cir_top.v
