@@ -249,18 +249,19 @@ module hce_cir_ctrl_checker (
   end
 
   // The phase events reach the decision stage two clocks after their own
-  // clocks m0, m_last + 1 and c
+  // clocks m0, m_last + 1 and c, unless an abort of one of those clocks
+  // cleared them
   a_accum_event :
-  assert property (@(posedge clk) disable iff (!rst_n || !judged || flush)
-      $rose(acc_valid) |-> ##2 accum_ev || flush)
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      $rose(acc_valid) |-> ##2 accum_ev || flush || $past(flush))
   else $fatal(1, "a_accum_event");
   a_corr_event :
-  assert property (@(posedge clk) disable iff (!rst_n || !judged || flush)
-      $fell(acc_valid) |-> ##2 corr_ev || flush)
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      $fell(acc_valid) && !flush |-> ##2 corr_ev || flush || $past(flush))
   else $fatal(1, "a_corr_event");
   a_detect_event :
-  assert property (@(posedge clk) disable iff (!rst_n || !judged || flush)
-      det_start |-> ##2 det_ev || flush)
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      det_start |-> ##2 det_ev || flush || $past(flush))
   else $fatal(1, "a_detect_event");
 
 endmodule
