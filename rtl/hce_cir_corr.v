@@ -22,14 +22,12 @@ module hce_cir_corr (
   `include "hce_cir_params.vh"
 
   localparam INDEX_WIDTH = HCE_CIR_K_WIDTH + 1;
-  localparam X_WIDTH = 2 * HCE_CIR_ACC_WIDTH;
-  localparam H_LANE_WIDTH = 2 * HCE_CIR_H_WIDTH;
 
-  // Read of m = q to the clock that holds h(q) on the last tap: the
-  // accumulation memory's read latency, the input copy, the first tap and the
-  // rest of the chain
+  // Read of m = q to the clock that holds h(q) at the end of the chains: the
+  // accumulation memory's read latency, the input copy, the first tap, the
+  // rest of the chain and the lag of the high halves
   localparam RD_LATENCY = 2;
-  localparam WRITE_DELAY = RD_LATENCY + 1 + 1 + HCE_CIR_CORR_DELAY;
+  localparam WRITE_DELAY = RD_LATENCY + 1 + 1 + HCE_CIR_CORR_DELAY + 1;
   localparam DELAY_WIDTH = 8;
   localparam DELAY_LOAD = WRITE_DELAY - 2;
 
@@ -120,17 +118,20 @@ module hce_cir_corr (
   );
 
   // ==========================================================================
-  // Correlator lanes
+  // Correlator chains
   // ==========================================================================
-  genvar lane;
+  // One chain for each part of each lane, I in the low half of the lane
+  genvar part_index;
   generate
-    for (lane = 0; lane < HCE_CIR_LANES; lane = lane + 1) begin : gen_lane
-      hce_cir_corr_lane u_lane (
+    for (
+        part_index = 0; part_index < 2 * HCE_CIR_LANES; part_index = part_index + 1
+    ) begin : gen_part
+      hce_cir_corr_chain u_chain (
           .clk         (clk),
-          .x           (corr_rd_data[lane*X_WIDTH+:X_WIDTH]),
+          .x           (corr_rd_data[part_index*HCE_CIR_ACC_WIDTH+:HCE_CIR_ACC_WIDTH]),
           .tap_nonzero (tap_nonzero),
           .tap_negative(tap_negative),
-          .h           (cir_wr_data[lane*H_LANE_WIDTH+:H_LANE_WIDTH])
+          .h           (cir_wr_data[part_index*HCE_CIR_H_WIDTH+:HCE_CIR_H_WIDTH])
       );
     end
   endgenerate

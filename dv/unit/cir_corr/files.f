@@ -6,7 +6,7 @@
 rtl/hce_ram_1r1w.v
 rtl/hce_cir_accum.v
 rtl/hce_cir_corr_seq.v
-rtl/hce_cir_corr_lane.v
+rtl/hce_cir_corr_chain.v
 rtl/hce_cir_corr.v
 rtl/hce_cir_mem.v
 dv/checkers/hce_cir_accum_checker.sv
