@@ -74,7 +74,6 @@ module hce_cir_accum (
   end
 
   reg                         first_s1;
-  reg                         first_s2;
   reg [HCE_CIR_WORD_BITS-1:0] word_s1;
   reg [HCE_CIR_WORD_BITS-1:0] word_s2;
   reg [HCE_CIR_WORD_BITS-1:0] wr_addr_s3;
@@ -88,11 +87,18 @@ module hce_cir_accum (
     word_s1     <= acc_word;
     sample_i_s1 <= sample_i_s0;
     sample_q_s1 <= sample_q_s0;
-    first_s2    <= first_s1;
     word_s2     <= word_s1;
     sample_i_s2 <= sample_i_s1;
     sample_q_s2 <= sample_q_s1;
     wr_addr_s3  <= word_s2;
+  end
+
+  // The first-symbol flag masks all 192 read data bits, so each part takes
+  // its own copy, kept through synthesis.
+  (* keep *) reg [2*HCE_CIR_LANES-1:0] first_s2;
+
+  always @(posedge clk) begin
+    first_s2 <= {(2 * HCE_CIR_LANES) {first_s1}};
   end
 
   // --------------------------------------------------------------------------
@@ -126,7 +132,6 @@ module hce_cir_accum (
   // --------------------------------------------------------------------------
   // The read data of a first-symbol word is whatever the port last held, so
   // it is masked rather than trusted.
-  wire [HCE_CIR_ACC_WORD_WIDTH-1:0] old_s2 = rd_data_s2 & {HCE_CIR_ACC_WORD_WIDTH{!first_s2}};
   wire [HCE_CIR_ACC_WORD_WIDTH-1:0] sum_s2;
 
   genvar lane;
@@ -134,8 +139,10 @@ module hce_cir_accum (
     for (lane = 0; lane < HCE_CIR_LANES; lane = lane + 1) begin : gen_lane
       wire [HCE_CIR_ADC_WIDTH-1:0] in_i = sample_i_s2[lane*HCE_CIR_ADC_WIDTH+:HCE_CIR_ADC_WIDTH];
       wire [HCE_CIR_ADC_WIDTH-1:0] in_q = sample_q_s2[lane*HCE_CIR_ADC_WIDTH+:HCE_CIR_ADC_WIDTH];
-      wire [HCE_CIR_ACC_WIDTH-1:0] old_i = old_s2[lane*LANE_WIDTH+:HCE_CIR_ACC_WIDTH];
-      wire [HCE_CIR_ACC_WIDTH-1:0] old_q = old_s2[lane*LANE_WIDTH+HCE_CIR_ACC_WIDTH+:HCE_CIR_ACC_WIDTH];
+      wire [HCE_CIR_ACC_WIDTH-1:0] read_i = rd_data_s2[lane*LANE_WIDTH+:HCE_CIR_ACC_WIDTH];
+      wire [HCE_CIR_ACC_WIDTH-1:0] read_q = rd_data_s2[lane*LANE_WIDTH+HCE_CIR_ACC_WIDTH+:HCE_CIR_ACC_WIDTH];
+      wire [HCE_CIR_ACC_WIDTH-1:0] old_i = read_i & {HCE_CIR_ACC_WIDTH{!first_s2[2*lane]}};
+      wire [HCE_CIR_ACC_WIDTH-1:0] old_q = read_q & {HCE_CIR_ACC_WIDTH{!first_s2[2*lane+1]}};
 
       assign sum_s2[lane*LANE_WIDTH+:HCE_CIR_ACC_WIDTH] =
           old_i + {{EXTEND{in_i[HCE_CIR_ADC_WIDTH-1]}}, in_i};
