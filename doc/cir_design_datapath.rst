@@ -196,31 +196,6 @@ cir_or          out    32     Scale OR of the run
 The run parameters must be stable from two clocks before ``corr_start``,
 because the derived limits and the code copies are registered.
 
-Timing and size
----------------
-
-``make synth SYNTH_TOP=hce_cir_corr SYNTH_SDC=syn/hce_unit.sdc SYNTH_UNITS=``,
-with ``SYNTH_F`` naming a list of ``+incdir+rtl/include`` and the three
-correlator files, gave the figures of the following table at the ASAP7 slow
-corner and 450 MHz.
-
-==============================  ==============
-Figure                          Value
-==============================  ==============
-Worst setup slack, timing       +397.5 ps
-report
-Worst setup slack, layout       +332 ps
-estimate
-Failing endpoints               0
-Cells                           134,568
-Registers                       37,617
-Area                            22,923 um2
-==============================  ==============
-
-An earlier form with whole 32-bit tap adds was built as ripple chains and
-missed the clock by 371 ps in the timing report, which the split halves
-removed.
-
 hce_cir_mem
 ===========
 
@@ -244,6 +219,30 @@ host_rd_en      in     1      Host read
 host_rd_addr    in     9      Its word address
 rd_data         out    256    Read data, two clocks after the read
 ==============  =====  =====  ===============================================
+
+Timing and size
+===============
+
+Each unit was synthesized alone by ``make synth SYNTH_TOP=<unit>
+SYNTH_SDC=syn/hce_unit.sdc SYNTH_UNITS=``, with ``SYNTH_F`` naming a list of
+``+incdir+rtl/include`` and the unit's own files (hce_ram_1r1w for the two
+memories). The figures at the ASAP7 slow corner and 450 MHz are listed in the
+following table. The clock was not relaxed in any run.
+
+=============  ===========  ===========  =======  =========  =========  ==========
+Unit           Slack,       Slack,       Failing  Cells      Registers  Area
+               timing       layout       paths                          um2
+               report ps    estimate ps
+=============  ===========  ===========  =======  =========  =========  ==========
+hce_cir_accum  +365.3       +334         0        2,295      713        3,653
+hce_cir_corr   +397.5       +332         0        134,568    37,617     22,923
+hce_cir_mem    +1,140.4     +1,240       0        1,078      258        4,560
+=============  ===========  ===========  =======  =========  =========  ==========
+
+The cell counts of the two memory units include their macros. An earlier
+form of the correlator with whole 32-bit tap adds was built as ripple chains
+and missed the clock by 371 ps in the timing report, which the split halves
+removed.
 
 Assertions
 ==========
