@@ -81,6 +81,20 @@ module hce_cir_corr_checker (
   logic in_write_window;
   logic at_detect;
   logic after_detect;
+  int   read_index;
+  int   read_group;
+  int   read_m;
+  int   read_addr;
+
+  // Address of the read due in this clock: the n-th read of a run is read j
+  // of group g, n = g(2K - 1) + j, at word mS + g with m = j or j - K
+  always_comb begin
+    read_index = start ? 0 : reads_q;
+    read_group = read_index / (2 * int'(run_k) - 1);
+    read_m     = read_index % (2 * int'(run_k) - 1);
+    if (read_m >= int'(run_k)) read_m -= int'(run_k);
+    read_addr = read_m * int'(run_s) + read_group;
+  end
 
   always_comb begin
     in_read_window  = start || (open_q && (edge_q <= read_last_q));
@@ -95,6 +109,18 @@ module hce_cir_corr_checker (
   a_read_window :
   assert property (@(posedge clk) disable iff (!rst_n) corr_rd_en |-> in_read_window)
   else $error("correlator read outside the read window of a run");
+
+  a_read_every_clock :
+  assert property (@(posedge clk) disable iff (!rst_n) (in_read_window && !flush) |-> corr_rd_en)
+  else $error("no correlator read in a clock of the read window");
+
+  a_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (corr_rd_en && in_read_window) |-> (int'(corr_rd_addr) == read_addr))
+  else
+    $error(
+        "correlator read of word %0d, word %0d due", $sampled(corr_rd_addr), $sampled(read_addr)
+    );
 
   a_read_address :
   assert property (@(posedge clk) disable iff (!rst_n)
