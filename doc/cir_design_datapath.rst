@@ -260,7 +260,8 @@ hce_cir_accum_checker  A word is read again only more than three clocks after
                        word is written to its address three clocks later
                        unless flushed, and every write has an accepted word.
                        A flush leaves no valid stage.
-hce_cir_corr_checker   Reads fall in clocks c0 to c0 + S(2K - 1) - 1 and
+hce_cir_corr_checker   Reads fall in every clock from c0 to
+                       c0 + S(2K - 1) - 1 in the residue-group order, and
                        writes after c0 and before c1 of an open run, both
                        below word KS. A run makes S(2K - 1) reads and KS
                        writes. ``cir_or`` is cleared by ``corr_start``, holds
