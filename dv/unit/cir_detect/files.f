@@ -1,0 +1,10 @@
+// ============================================================================
+// files.f  Sources of the CIR detector and stamp unit testbench
+// ============================================================================
++incdir+rtl/include
+rtl/hce_csa.v
+rtl/hce_cir_detect_power.v
+rtl/hce_cir_detect_product.v
+rtl/hce_cir_detect.v
+rtl/hce_cir_stamp.v
+dv/unit/cir_detect/tb_cir_detect.sv
