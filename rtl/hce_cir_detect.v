@@ -43,7 +43,7 @@ module hce_cir_detect (
   localparam SUM_WIDTH   = HCE_CIR_NOISE_SUM_WIDTH;
   localparam SUM_LOW     = SUM_WIDTH / 2;
   localparam SUM_HIGH    = SUM_WIDTH - SUM_LOW;
-  localparam WORD_SUM    = P_WIDTH + 2;            // four powers of one word
+  localparam SUM_PAD     = SUM_WIDTH - P_WIDTH;
   localparam NF_PRODUCT  = P_WIDTH + HCE_CIR_NF_WIDTH;
   localparam PF_PRODUCT  = P_WIDTH + HCE_CIR_PF_WIDTH;
   localparam FACTOR_SHIFT = 8;                     // NF and PF in 2^-8 units
@@ -369,41 +369,42 @@ module hce_cir_detect (
   // ==========================================================================
   // Noise sum
   // ==========================================================================
-  reg [P_WIDTH:0] noise_low_s5;
-  reg [P_WIDTH:0] noise_high_s5;
-  reg [WORD_SUM-1:0] noise_word_s6;
+  // The running sum stays in carry-save form, so the loop holds no carry
+  // chain, and the two rows are added in halves after the pass.
+  wire [  SUM_WIDTH-1:0] masked0 = {{SUM_PAD{1'b0}}, power0_s4 & {P_WIDTH{noise_s4[0]}}};
+  wire [  SUM_WIDTH-1:0] masked1 = {{SUM_PAD{1'b0}}, power1_s4 & {P_WIDTH{noise_s4[1]}}};
+  wire [  SUM_WIDTH-1:0] masked2 = {{SUM_PAD{1'b0}}, power2_s4 & {P_WIDTH{noise_s4[2]}}};
+  wire [  SUM_WIDTH-1:0] masked3 = {{SUM_PAD{1'b0}}, power3_s4 & {P_WIDTH{noise_s4[3]}}};
 
-  wire [P_WIDTH-1:0] masked0 = power0_s4 & {P_WIDTH{noise_s4[0]}};
-  wire [P_WIDTH-1:0] masked1 = power1_s4 & {P_WIDTH{noise_s4[1]}};
-  wire [P_WIDTH-1:0] masked2 = power2_s4 & {P_WIDTH{noise_s4[2]}};
-  wire [P_WIDTH-1:0] masked3 = power3_s4 & {P_WIDTH{noise_s4[3]}};
+  reg  [2*SUM_WIDTH-1:0] sum_rows_q;
+  wire [2*SUM_WIDTH-1:0] sum_rows;
 
-  always @(posedge clk) begin
-    noise_low_s5  <= {1'b0, masked0} + {1'b0, masked1};
-    noise_high_s5 <= {1'b0, masked2} + {1'b0, masked3};
-    noise_word_s6 <= {1'b0, noise_low_s5} + {1'b0, noise_high_s5};
-  end
-
-  // The running sum is split in two halves with the low carry registered, and
-  // the last carry is taken in one clock after the pass.
-  reg [SUM_LOW-1:0] sum_low_q;
-  reg sum_carry_q;
-  reg [SUM_HIGH-1:0] sum_high_q;
-
-  wire [SUM_LOW:0] sum_low_next = {1'b0, sum_low_q} + {1'b0, noise_word_s6[SUM_LOW-1:0]};
-  wire [SUM_HIGH-1:0] word_high = {
-    {(SUM_WIDTH - WORD_SUM) {1'b0}}, noise_word_s6[WORD_SUM-1:SUM_LOW]
-  };
+  hce_csa #(
+      .WIDTH     (SUM_WIDTH),
+      .INPUTS    (LANES + 2),
+      .OUTPUTS   (2),
+      .END_AROUND(0)
+  ) u_noise_csa (
+      .terms({masked3, masked2, masked1, masked0, sum_rows_q}),
+      .sums (sum_rows)
+  );
 
   always @(posedge clk) begin
     if (det_start) begin
-      sum_low_q   <= {SUM_LOW{1'b0}};
-      sum_carry_q <= 1'b0;
-      sum_high_q  <= {SUM_HIGH{1'b0}};
-    end else if (stat_s6) begin
-      sum_low_q   <= sum_low_next[SUM_LOW-1:0];
-      sum_carry_q <= sum_low_next[SUM_LOW];
-      sum_high_q  <= sum_high_q + word_high + {{(SUM_HIGH - 1) {1'b0}}, sum_carry_q};
+      sum_rows_q <= {2 * SUM_WIDTH{1'b0}};
+    end else if (stat_s4) begin
+      sum_rows_q <= sum_rows;
+    end
+  end
+
+  wire [SUM_WIDTH-1:0] sum_first = sum_rows_q[0+:SUM_WIDTH];
+  wire [SUM_WIDTH-1:0] sum_second = sum_rows_q[SUM_WIDTH+:SUM_WIDTH];
+
+  reg [SUM_LOW:0] sum_low_q;
+
+  always @(posedge clk) begin
+    if (last_s6) begin
+      sum_low_q <= {1'b0, sum_first[SUM_LOW-1:0]} + {1'b0, sum_second[SUM_LOW-1:0]};
     end
   end
 
@@ -452,9 +453,13 @@ module hce_cir_detect (
 
   always @(posedge clk) begin
     if (finish_q[0]) begin
-      noise_total_q <= {sum_high_q + {{(SUM_HIGH - 1) {1'b0}}, sum_carry_q}, sum_low_q};
-      start_word_q  <= before_window[TAU_WIDTH-1:2];
-      start_lane_q  <= before_window[1:0];
+      noise_total_q <= {
+        sum_first[SUM_WIDTH-1:SUM_LOW] + sum_second[SUM_WIDTH-1:SUM_LOW] +
+            {{(SUM_HIGH - 1) {1'b0}}, sum_low_q[SUM_LOW]},
+        sum_low_q[SUM_LOW-1:0]
+      };
+      start_word_q <= before_window[TAU_WIDTH-1:2];
+      start_lane_q <= before_window[1:0];
     end
     if (finish_q[1]) begin
       noise_q <= noise_shifted[P_WIDTH-1:0];

@@ -32,11 +32,13 @@ module hce_cir_stamp (
   localparam WORDS_WIDTH = HCE_CIR_WORD_BITS + 1;
   localparam STEP_WIDTH  = 5;
   // Step count in the clocks after stamp_start
-  localparam [STEP_WIDTH-1:0] STEP_LAST_DIVIDE = FRAC_WIDTH;          // 16
-  localparam [STEP_WIDTH-1:0] STEP_POSITION    = FRAC_WIDTH + 1;      // 17
-  localparam [STEP_WIDTH-1:0] STEP_TIME_LOW    = FRAC_WIDTH + 2;      // 18
-  localparam [STEP_WIDTH-1:0] STEP_TIME_HIGH   = FRAC_WIDTH + 3;      // 19
-  localparam [STEP_WIDTH-1:0] STEP_LOAD        = HCE_CIR_STAMP_FIXED - 1;  // 23
+  localparam [STEP_WIDTH-1:0] STEP_OPERANDS     = 1;
+  localparam [STEP_WIDTH-1:0] STEP_FIRST_DIVIDE = 2;
+  localparam [STEP_WIDTH-1:0] STEP_LAST_DIVIDE  = FRAC_WIDTH + 1;           // 17
+  localparam [STEP_WIDTH-1:0] STEP_POSITION     = FRAC_WIDTH + 2;           // 18
+  localparam [STEP_WIDTH-1:0] STEP_TIME_LOW     = FRAC_WIDTH + 3;           // 19
+  localparam [STEP_WIDTH-1:0] STEP_TIME_HIGH    = FRAC_WIDTH + 4;           // 20
+  localparam [STEP_WIDTH-1:0] STEP_LOAD         = HCE_CIR_STAMP_FIXED - 1;  // 23
   // verilog_format: on
 
   input wire clk;
@@ -66,7 +68,7 @@ module hce_cir_stamp (
   reg running_q;
   reg [STEP_WIDTH-1:0] step_q;
 
-  wire dividing = running_q && (step_q <= STEP_LAST_DIVIDE);
+  wire dividing = running_q && (step_q >= STEP_FIRST_DIVIDE) && (step_q <= STEP_LAST_DIVIDE);
   wire load_results = running_q && (step_q == STEP_LOAD);
 
   always @(posedge clk or negedge rst_n) begin
@@ -86,22 +88,31 @@ module hce_cir_stamp (
   end
 
   // ==========================================================================
-  // Operands in the clock of stamp_start
+  // Operands
   // ==========================================================================
-  // With an edge found, p_b < T <= p(tau_e), so the numerator is below the
-  // denominator.
-  reg [P_WIDTH-1:0] remainder_q;
-  reg [P_WIDTH-1:0] divisor_q;
+  // The detector results are taken in the clock of stamp_start and the
+  // differences formed in the next. With an edge found, p_b < T <= p(tau_e),
+  // so the numerator is below the denominator.
+  reg [P_WIDTH-1:0] edge_power_q;
+  reg [P_WIDTH-1:0] before_power_q;
+  reg [P_WIDTH-1:0] thresh_q;
   reg fraction_on_q;
   reg found_q;
   reg [TAU_WIDTH-1:0] edge_index_q;
+  reg [P_WIDTH-1:0] remainder_q;
+  reg [P_WIDTH-1:0] divisor_q;
 
   always @(posedge clk) begin
     if (stamp_start) begin
-      divisor_q     <= det_edge_power - det_before_power;
-      fraction_on_q <= !det_not_found && !det_edge_at_start;
-      found_q       <= !det_not_found;
-      edge_index_q  <= det_edge_index;
+      edge_power_q   <= det_edge_power;
+      before_power_q <= det_before_power;
+      thresh_q       <= det_thresh[P_WIDTH-1:0];
+      fraction_on_q  <= !det_not_found && !det_edge_at_start;
+      found_q        <= !det_not_found;
+      edge_index_q   <= det_edge_index;
+    end
+    if (running_q && (step_q == STEP_OPERANDS)) begin
+      divisor_q <= edge_power_q - before_power_q;
     end
   end
 
@@ -114,8 +125,8 @@ module hce_cir_stamp (
   wire fits = !trial[P_WIDTH+1];
 
   always @(posedge clk) begin
-    if (stamp_start) begin
-      remainder_q <= det_edge_power - det_thresh[P_WIDTH-1:0];
+    if (running_q && (step_q == STEP_OPERANDS)) begin
+      remainder_q <= edge_power_q - thresh_q;
     end else if (dividing) begin
       remainder_q <= fits ? trial[P_WIDTH-1:0] : {remainder_q[P_WIDTH-2:0], 1'b0};
       quotient_q  <= {quotient_q[FRAC_WIDTH-2:0], fits};
