@@ -102,14 +102,17 @@ module hce_cir_detect (
   // ==========================================================================
   // The run parameters hold from the accepted start, long before det_start,
   // so these follow them every clock.
-  reg [ ADDR_WIDTH-1:0] words_last_q;
-  reg [ SPAN_WIDTH-1:0] period_q;
-  reg [  TAU_WIDTH-1:0] noise_first_q;
-  reg [  TAU_WIDTH-1:0] noise_length_q;
-  reg [ ADDR_WIDTH-1:0] edge_words_last_q;
-  reg [ SPAN_WIDTH-1:0] window_back_q;
+  reg [ADDR_WIDTH-1:0] words_last_q;
+  reg [SPAN_WIDTH-1:0] period_q;
+  reg [TAU_WIDTH-1:0] noise_first_q;
+  reg [TAU_WIDTH-1:0] noise_length_q;
+  reg [ADDR_WIDTH-1:0] edge_words_last_q;
+  reg [SPAN_WIDTH-1:0] window_back_q;
   reg [COUNT_WIDTH-1:0] edge_setup_at_q;
   reg [COUNT_WIDTH-1:0] load_at_q;
+
+  wire [TAU_WIDTH-1:0] noise_first = (run_ns == {TAU_WIDTH{1'b0}}) ? {TAU_WIDTH{1'b0}} :
+      period_q[TAU_WIDTH-1:0] - run_ns;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,8 +127,7 @@ module hce_cir_detect (
     end else begin
       words_last_q <= run_words[ADDR_WIDTH-1:0] - 1'b1;
       period_q <= {run_words, 2'b00};
-      noise_first_q     <= (run_ns == {TAU_WIDTH{1'b0}}) ? {TAU_WIDTH{1'b0}} :
-          period_q[TAU_WIDTH-1:0] - run_ns;
+      noise_first_q <= noise_first;
       noise_length_q <= {{(TAU_WIDTH - 1) {1'b0}}, 1'b1} << run_nl;
       edge_words_last_q <= {1'b0, run_w[HCE_CIR_W_WIDTH-1:2]} + 1'b1;
       window_back_q <= {{(SPAN_WIDTH - HCE_CIR_W_WIDTH) {1'b0}}, run_w} + 1'b1;
@@ -204,6 +206,7 @@ module hce_cir_detect (
         read_edge_q     <= 1'b1;
         addr_q          <= start_word;
         edge_left_q     <= edge_words_last_q;
+        // -(r + 1) is the complement of r
         window_offset_q <= ~{{(SPAN_WIDTH - 2) {1'b0}}, start_lane};
       end else if (read_edge_q) begin
         read_edge_q     <= (edge_left_q != {ADDR_WIDTH{1'b0}});

@@ -31,6 +31,7 @@ module hce_cir_stamp (
   localparam TIME_HIGH   = TIME_WIDTH - TIME_LOW;
   localparam WORDS_WIDTH = HCE_CIR_WORD_BITS + 1;
   localparam STEP_WIDTH  = 5;
+  localparam TRIAL_WIDTH = P_WIDTH + 2;             // 2r and its sign
   // Step count in the clocks after stamp_start
   localparam [STEP_WIDTH-1:0] STEP_OPERANDS     = 1;
   localparam [STEP_WIDTH-1:0] STEP_FIRST_DIVIDE = 2;
@@ -99,8 +100,9 @@ module hce_cir_stamp (
   reg fraction_on_q;
   reg found_q;
   reg [TAU_WIDTH-1:0] edge_index_q;
-  reg [P_WIDTH-1:0] remainder_q;
+  reg [P_WIDTH-1:0] numerator_q;
   reg [P_WIDTH-1:0] divisor_q;
+  reg first_step_q;
 
   always @(posedge clk) begin
     if (stamp_start) begin
@@ -112,24 +114,36 @@ module hce_cir_stamp (
       edge_index_q   <= det_edge_index;
     end
     if (running_q && (step_q == STEP_OPERANDS)) begin
-      divisor_q <= edge_power_q - before_power_q;
+      numerator_q <= edge_power_q - thresh_q;
+      divisor_q   <= edge_power_q - before_power_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_step_q <= 1'b0;
+    end else begin
+      first_step_q <= running_q && (step_q == STEP_OPERANDS) && !flush;
     end
   end
 
   // ==========================================================================
   // Restoring division, one quotient bit a clock
   // ==========================================================================
+  // The first step takes the numerator through a select ahead of the
+  // subtract, driven from a register, so that the only select behind it is
+  // the restore.
+  reg [P_WIDTH-1:0] remainder_q;
   reg [FRAC_WIDTH-1:0] quotient_q;
 
-  wire [P_WIDTH+1:0] trial = {1'b0, remainder_q, 1'b0} - {2'b00, divisor_q};
-  wire fits = !trial[P_WIDTH+1];
+  wire [P_WIDTH-1:0] partial = first_step_q ? numerator_q : remainder_q;
+  wire [TRIAL_WIDTH-1:0] trial = {1'b0, partial, 1'b0} - {2'b00, divisor_q};
+  wire fits = !trial[TRIAL_WIDTH-1];
 
   always @(posedge clk) begin
-    if (running_q && (step_q == STEP_OPERANDS)) begin
-      remainder_q <= edge_power_q - thresh_q;
-    end else if (dividing) begin
-      remainder_q <= fits ? trial[P_WIDTH-1:0] : {remainder_q[P_WIDTH-2:0], 1'b0};
-      quotient_q  <= {quotient_q[FRAC_WIDTH-2:0], fits};
+    remainder_q <= fits ? trial[P_WIDTH-1:0] : {partial[P_WIDTH-2:0], 1'b0};
+    if (dividing) begin
+      quotient_q <= {quotient_q[FRAC_WIDTH-2:0], fits};
     end
   end
 
