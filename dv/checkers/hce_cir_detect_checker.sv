@@ -133,8 +133,17 @@ module hce_cir_detect_checker (
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
+  // The first edge is not judged. With a random start state a reset net
+  // that starts low never falls, so the flops keep their start values until
+  // that edge.
+  logic judged = 1'b0;
+
+  always @(posedge clk) begin
+    judged <= 1'b1;
+  end
+
   a_outputs_zero_in_reset :
-  assert property (@(posedge clk) !rst_n |-> outputs == '0);
+  assert property (@(posedge clk) judged && !rst_n |-> outputs == '0);
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(outputs));

@@ -92,8 +92,16 @@ module hce_cir_stamp_checker (
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
+  // The first edge is not judged, as a reset net that starts low in a random
+  // start state never falls
+  logic judged = 1'b0;
+
+  always @(posedge clk) begin
+    judged <= 1'b1;
+  end
+
   a_outputs_zero_in_reset :
-  assert property (@(posedge clk) !rst_n |-> (stamp_frac == '0) && (stamp_ts == '0));
+  assert property (@(posedge clk) judged && !rst_n |-> (stamp_frac == '0) && (stamp_ts == '0));
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({stamp_frac, stamp_ts}));

@@ -161,6 +161,8 @@ module tb_cir_detect;
   int      seen_scale_top = 0;
   int      seen_wrap_window = 0;
   int      seen_wrap_edge = 0;
+  int      seen_frac_small = 0;
+  int      seen_frac_top = 0;
 
   function automatic int taps_of(run_t run);
     return 4 * run.words;
@@ -495,6 +497,8 @@ module tb_cir_detect;
     if (expect_detect.at_start) seen_at_start++;
     if (!expect_detect.not_found && !expect_detect.at_start) seen_fraction++;
     if (expect_detect.scale == 14) seen_scale_top++;
+    if (expect_detect.frac > 0 && expect_detect.frac <= 16) seen_frac_small++;
+    if (expect_detect.frac == 65535) seen_frac_top++;
     if (expect_detect.peak_index - run.w < 0) seen_wrap_window++;
     if (!expect_detect.not_found && expect_detect.edge_index == 0 && expect_detect.frac != 0) begin
       seen_wrap_edge++;
@@ -899,15 +903,18 @@ module tb_cir_detect;
     for (int index = 0; index < RandomCases; index++) random_case(index);
 
     if (seen_not_found == 0 || seen_at_start == 0 || seen_fraction == 0 || seen_scale_top == 0 ||
-        seen_wrap_window == 0 || seen_wrap_edge == 0) begin
+        seen_wrap_window == 0 || seen_wrap_edge == 0 || seen_frac_small == 0 ||
+        seen_frac_top == 0) begin
       fail($sformatf(
-           "corner not reached: not found %0d, at start %0d, fraction %0d, s = 14 %0d, window wrap %0d, edge wrap %0d",
+           "corner not reached: not found %0d, at start %0d, fraction %0d, s = 14 %0d, window wrap %0d, edge wrap %0d, g small %0d, g top %0d",
            seen_not_found,
            seen_at_start,
            seen_fraction,
            seen_scale_top,
            seen_wrap_window,
-           seen_wrap_edge
+           seen_wrap_edge,
+           seen_frac_small,
+           seen_frac_top
            ));
     end
     if (errors == 0) begin
