@@ -1,0 +1,16 @@
+// ============================================================================
+// files_cir.f  Sources of the CIR accumulator top-level testbench
+// ============================================================================
+
+-f rtl/hce_cir.f
+-f rtl/models/models.f
++incdir+rtl/include
+
+dv/tb/hce_cir_if.sv
+dv/tb/hce_cir_tb_pkg.sv
+dv/tb/hce_cir_tests.sv
+dv/tb/hce_cir_tests_host.sv
+dv/tb/tb_cir.sv
+
+dv/checkers/hce_cir_top_checker.sv
+dv/checkers/hce_cir_top_bind.sv

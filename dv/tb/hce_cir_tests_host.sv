@@ -1,0 +1,724 @@
+// ============================================================================
+// hce_cir_tests_host.sv  Host path tests of the CIR accumulator top
+// ============================================================================
+
+`timescale 1ps/1ps
+
+package hce_cir_tests_host_pkg;
+
+  import hce_cir_tb_pkg::*;
+  import hce_cir_tests_pkg::*;
+
+  // ==========================================================================
+  // Common steps
+  // ==========================================================================
+  virtual class hce_cir_host_test extends hce_cir_run_test;
+    function new(string name, hce_cir_env env);
+      super.new(name, env);
+    endfunction
+
+    // A short valid run with a drawn channel, P of 64 to 256
+    function hce_cir_config short_config();
+      hce_cir_config value;
+      value = draw(256, 512);
+      draw_channel(value);
+      return value;
+    endfunction
+
+    // Runs the start that the model accepted to DONE and reads it out, or
+    // aborts it when the test has no use for its results
+    task finish_run(hce_cir_config value, string what, bit read_results = 1);
+      hce_cir_run_t run;
+      run = model_run();
+      if (!run.valid)
+        return;
+      if (run.t0 < 0) begin
+        pulse_trigger(now() + 3, 2);
+        clocks(4);
+      end
+      wait_done(what);
+      if (read_results)
+        read_out(value.period());
+    endtask
+
+    task settle();
+      wait_writes();
+      clocks(2);
+    endtask
+  endclass
+
+  // ==========================================================================
+  // config_before_start: a configuration write to a valid and an invalid
+  // value in each of the clocks just before a start (review finding C1)
+  // ==========================================================================
+  class hce_cir_test_config_before_start extends hce_cir_host_test;
+    int unsigned gaps_hit[5];
+
+    function new(hce_cir_env env);
+      super.new("config_before_start", env);
+    endfunction
+
+    virtual function longint clock_limit();
+      return 200000;
+    endfunction
+
+    // The register under test and its new value. kind: 0 K, 1 S, 2 N,
+    // 3 noise window, 4 search length, 5 start time.
+    function void change(hce_cir_config value, int kind, bit good, output bit [14:0] addr,
+                         output bit [31:0] data);
+      hce_cir_config next;
+      next = value.copy();
+      case (kind)
+        0: begin
+          next.code_len = good ? $urandom_range(16, 2) : ($urandom_range(1) ? 0 : 127);
+          addr = HCE_CIR_CODE_LEN;
+        end
+        1: begin
+          next.spacing = good ? $urandom_range(16, 2) : ($urandom_range(1) ? 0 : 17);
+          if (!good && $urandom_range(2) == 0)
+            next.spacing = 1;
+          addr = HCE_CIR_SPACING;
+        end
+        2: begin
+          next.symbols = good ? $urandom_range(3, 1) : ($urandom_range(1) ? 0 : 4097);
+          addr = HCE_CIR_SYMBOLS;
+        end
+        3: begin
+          next.noise_start = good ? $urandom_range(value.period() - 1) : value.period();
+          next.noise_log = good ? $urandom_range(value.log_limit()) : value.log_limit();
+          if (!good && $urandom_range(1) == 1) begin
+            next.noise_start = 0;
+            next.noise_log = value.log_limit() + 1;
+          end
+          addr = HCE_CIR_NOISE_WIN;
+        end
+        4: begin
+          next.search = good ? $urandom_range(value.search_limit(), 1)
+                             : ($urandom_range(1) ? 0 : value.search_limit() + 1);
+          addr = HCE_CIR_SEARCH;
+        end
+        default: begin
+          addr = HCE_CIR_START_LO;
+        end
+      endcase
+      data = next.word(addr);
+    endfunction
+
+    task body();
+      hce_cir_config   value;
+      hce_cir_axi_item change_item;
+      hce_cir_axi_item start_item;
+      bit [14:0]       addr;
+      bit [31:0]       data;
+      int              gap;
+      int              mode;
+      longint          x;
+      bit              good;
+
+      for (int kind = 0; kind < 6; kind++) begin
+        for (int pass = 0; pass < 2; pass++) begin
+          good = (pass == 0) ^ ($urandom_range(1) == 1);
+          gap = $urandom_range(4, 1);
+
+          // A valid base, P = 256, that K = 127 or S = 1 make invalid
+          value = sized(8, 8, 1);
+          value.noise_log = 4;
+          value.search = 16;
+          draw_channel(value);
+          cfg = value;
+          env.axi.set_burst(1);
+          configure(value, 0);
+          settle();
+
+          x = now() + 6;
+          mode = HCE_CIR_START_NOW;
+          if (kind == 5) begin
+            // START_TIME half by half: the low word goes last, at the gap
+            mode = HCE_CIR_START_AT_TIME;
+            value.start_time = 4 * (x + gap + HCE_CIR_LEAD + $urandom_range(30));
+            if (!good)
+              value.start_time = ($urandom_range(1) == 1) ? 4 * (x + gap + HCE_CIR_LEAD) - 4
+                                                          : value.start_time + $urandom_range(3, 1);
+            void'(write(HCE_CIR_START_HI, value.start_time[63:32], 4'hF, x - 1));
+            addr = HCE_CIR_START_LO;
+            data = value.start_time[31:0];
+          end else begin
+            change(value, kind, good, addr, data);
+          end
+          change_item = write(addr, data, 4'hF, x);
+          start_item = start(mode, x + gap);
+          wait_accepted(start_item);
+          wait_item(change_item);
+          if (start_item.accept_k - change_item.accept_k <= 4)
+            gaps_hit[start_item.accept_k - change_item.accept_k]++;
+          $display("write 0x%08h to 0x%04h (%s) at clock %0d, start mode %0d at %0d: model %s",
+                   data, addr, good ? "valid" : "invalid", change_item.accept_k, mode,
+                   start_item.accept_k, (start_item.expected_resp == HCE_CIR_OKAY) ? "OKAY" : "SLVERR");
+          scoreboard.check(start_item.accept_k - change_item.accept_k == gap,
+                           $sformatf("start %0d clocks after the write, planned %0d",
+                                     start_item.accept_k - change_item.accept_k, gap));
+          wait_item(start_item);
+          if (start_item.expected_resp == HCE_CIR_OKAY) begin
+            if (kind < 5)
+              void'(read(addr));
+            if (addr == HCE_CIR_CODE_LEN)
+              value.code_len = data;
+            if (addr == HCE_CIR_SPACING)
+              value.spacing = data;
+            env.axi.set_random(0, 100);
+            finish_run(value, $sformatf("run after a write to 0x%04h", addr));
+          end
+          void'(read(HCE_CIR_STATUS));
+          void'(write(HCE_CIR_STATUS, 32'h1F));
+        end
+      end
+      for (int gap_index = 1; gap_index <= 4; gap_index++)
+        $display("starts %0d clocks after the write: %0d", gap_index, gaps_hit[gap_index]);
+    endtask
+  endclass
+
+  // ==========================================================================
+  // start_busy: two starts back to back, a start while busy, CIR reads while
+  // busy and next to a start (review finding C1)
+  // ==========================================================================
+  class hce_cir_test_start_busy extends hce_cir_host_test;
+    function new(hce_cir_env env);
+      super.new("start_busy", env);
+    endfunction
+
+    virtual function longint clock_limit();
+      return 150000;
+    endfunction
+
+    task body();
+      hce_cir_config   value;
+      hce_cir_axi_item first;
+      hce_cir_axi_item second;
+      hce_cir_axi_item reads[$];
+      hce_cir_axi_item item;
+      hce_cir_run_t    run;
+      longint          x;
+      int              tau;
+
+      // A finished run, so that RESULT_VALID is set before the starts below
+      value = short_config();
+      env.axi.set_random(1, 80);
+      run_once(value, HCE_CIR_START_NOW, "first run", run);
+
+      // Two starts in consecutive clocks, with CIR reads around them
+      for (int pass = 0; pass < 3; pass++) begin
+        value = short_config();
+        cfg = value;
+        env.axi.set_burst(1);
+        configure(value, 0);
+        settle();
+        x = now() + 6;
+        tau = $urandom_range(value.period() - 1);
+        reads.delete();
+        for (int offset = -1; offset <= 2; offset++)
+          reads.push_back(read(15'(HCE_CIR_WINDOW + 8 * tau + 4 * (offset & 1)), x + offset));
+        first = start(random_mode(), x);
+        second = start(random_mode(), x + 1);
+        wait_item(second);
+        foreach (reads[index])
+          wait_item(reads[index]);
+        scoreboard.check(second.accept_k == first.accept_k + 1, "starts in consecutive clocks");
+        scoreboard.check(first.resp == 2'(HCE_CIR_OKAY) && second.resp == 2'(HCE_CIR_SLVERR),
+                         $sformatf("consecutive starts answered %0d then %0d", first.resp, second.resp));
+        foreach (reads[index])
+          $display("CIR read of tau %0d accepted at clock %0d, %0d after the start: resp %0d data 0x%08h",
+                   tau, reads[index].accept_k, reads[index].accept_k - first.accept_k,
+                   reads[index].resp, reads[index].rdata);
+
+        // A start in every phase of the run is refused as BUSY, and CIR
+        // reads are refused until DONE
+        run = model_run();
+        if (run.t0 < 0)
+          pulse_trigger(now() + 2, 3);
+        env.axi.set_random(2, 70);
+        while (1) begin
+          run = model_run();
+          if (run.d >= 0 && now() >= run.d - 2)
+            break;
+          item = start(random_mode());
+          void'(read(15'(HCE_CIR_WINDOW + 8 * $urandom_range(2047) + 4 * $urandom_range(1))));
+          void'(read(HCE_CIR_STATE));
+          wait_item(item);
+          clocks($urandom_range(120, 1));
+        end
+        wait_done("run after consecutive starts");
+        read_out(value.period());
+        void'(write(HCE_CIR_STATUS, 32'h1F));
+      end
+    endtask
+  endclass
+
+  // ==========================================================================
+  // config_during_run: configuration writes in every phase act at the next
+  // start only
+  // ==========================================================================
+  class hce_cir_test_config_during_run extends hce_cir_host_test;
+    function new(hce_cir_env env);
+      super.new("config_during_run", env);
+    endfunction
+
+    task body();
+      hce_cir_config value;
+      hce_cir_config other;
+      hce_cir_run_t  run;
+      bit            okay;
+      bit [14:0]     addrs[$];
+      for (int pass = 0; pass < 2; pass++) begin
+        value = short_config();
+        cfg = value;
+        env.axi.set_random(1, 80);
+        configure(value, 0);
+        start_wait(HCE_CIR_START_NOW, run, okay);
+        while (1) begin
+          run = model_run();
+          if (now() >= run.d + 3)
+            break;
+          // Any value, valid or not, and every configuration register
+          other = draw(2048, 8192);
+          other.registers(addrs);
+          addrs.push_back(HCE_CIR_THRESH);
+          addrs.push_back(HCE_CIR_START_LO);
+          addrs.push_back(HCE_CIR_START_HI);
+          addrs.shuffle();
+          void'(write(addrs[0], ($urandom_range(3) == 0) ? $urandom : other.word(addrs[0])));
+          void'(read(addrs[0]));
+          clocks($urandom_range(40, 1));
+        end
+        wait_done("run with configuration writes");
+        read_out(value.period());
+        value = short_config();
+        run_once(value, random_mode(), "next run", run);
+      end
+    endtask
+  endclass
+
+  // ==========================================================================
+  // registers: partial strobes, unmapped addresses, read-only and reserved
+  // fields, and writes to the CIR window
+  // ==========================================================================
+  class hce_cir_test_registers extends hce_cir_host_test;
+    function new(hce_cir_env env);
+      super.new("registers", env);
+    endfunction
+
+    task body();
+      hce_cir_config   value;
+      hce_cir_run_t    run;
+      hce_cir_axi_item items[$];
+      bit [14:0]       addr;
+      bit [3:0]        strb;
+
+      env.axi.set_random(2, 70, 1);
+      value = short_config();
+      run_once(value, HCE_CIR_START_NOW, "run before the register writes", run);
+
+      for (int pass = 0; pass < 2; pass++) begin
+        // Every register of the map and some unmapped ones, each written
+        // with a partial strobe, then in full, then read back
+        for (addr = 0; addr < 15'h0100; addr += 4) begin
+          if (addr == HCE_CIR_CTRL)
+            continue;
+          strb = 4'($urandom_range(14));
+          void'(write(addr | 15'($urandom_range(3)), $urandom, strb));
+          void'(read(addr | 15'($urandom_range(3))));
+          if (addr != HCE_CIR_STATUS || $urandom_range(1) == 1)
+            void'(write(addr, $urandom));
+          void'(read(addr));
+        end
+
+        // A partial strobe on CTRL starts and aborts nothing
+        void'(write(HCE_CIR_CTRL, HCE_CIR_START_NOW, 4'b0001));
+        void'(write(HCE_CIR_CTRL, HCE_CIR_ABORT, 4'b1110));
+        void'(write(HCE_CIR_CTRL, 0));
+        void'(read(HCE_CIR_CTRL));
+        void'(read(HCE_CIR_STATE));
+
+        // Unmapped space
+        for (int count = 0; count < 24; count++) begin
+          addr = 15'($urandom_range(15'h3FFF, 15'h0100));
+          void'(write(addr, $urandom, 4'($urandom)));
+          void'(read(addr));
+        end
+
+        // The CIR window refuses writes, whole or partial
+        for (int count = 0; count < 8; count++) begin
+          addr = 15'(HCE_CIR_WINDOW + 4 * $urandom_range(4095));
+          void'(write(addr, $urandom, ($urandom_range(1) == 1) ? 4'hF : 4'($urandom)));
+          void'(read(addr));
+        end
+        wait_writes();
+        clocks(20);
+
+        // A valid configuration again, and a run whose CIR is compared
+        value = short_config();
+        run_once(value, random_mode(), "run after the register writes", run);
+      end
+    endtask
+  endclass
+
+  // ==========================================================================
+  // reset_mid_run: rst_n in every phase, with an access in the first clock
+  // after reset
+  // ==========================================================================
+  class hce_cir_test_reset_mid_run extends hce_cir_host_test;
+    function new(hce_cir_env env);
+      super.new("reset_mid_run", env);
+    endfunction
+
+    virtual function longint clock_limit();
+      return 150000;
+    endfunction
+
+    task body();
+      hce_cir_config value;
+      hce_cir_run_t  run;
+      bit            okay;
+      longint        target;
+      int            phase;
+
+      for (int pass = 0; pass < 4; pass++) begin
+        value = draw(1024, 2048);
+        draw_channel(value);
+        cfg = value;
+        env.axi.set_random(1, 75, 1);
+        configure(value, 0);
+        start_wait(random_mode(), run, okay);
+        run = model_run();
+        if (run.t0 < 0)
+          pulse_trigger(now() + 3, 2);
+        run = model_run();
+
+        // Traffic up to the reset: reads of the CIR window and registers
+        phase = $urandom_range(4);
+        case (phase)
+          0:       target = now() + $urandom_range(6, 1);
+          1:       target = run.t0 / 4 + $urandom_range(20);
+          2:       target = run.m_last + $urandom_range(40, 1);
+          3:       target = run.d - $urandom_range(60, 1);
+          default: target = run.d + $urandom_range(400, 1);
+        endcase
+        if (phase == 4)
+          for (int tau = 0; tau < 32; tau++)
+            void'(read(15'(HCE_CIR_WINDOW + 8 * $urandom_range(2047))));
+        while (now() < target && now() >= 0) begin
+          void'(read(HCE_CIR_STATE));
+          void'(write(HCE_CIR_IRQ_EN, 32'($urandom_range(31))));
+          clocks($urandom_range(8, 1));
+        end
+        $display("reset at clock %0d, case %0d of the run started at %0d", now(), phase, run.t0);
+        reset_dut($urandom_range(4, 1), 1);
+
+        // After reset: the state is IDLE and a fresh run works
+        value = short_config();
+        run_once(value, random_mode(), "run after reset", run);
+      end
+    endtask
+  endclass
+
+  // ==========================================================================
+  // trigger_window: a trigger start and a trigger at t = k - 1, k and k + 1
+  // ==========================================================================
+  class hce_cir_test_trigger_window extends hce_cir_host_test;
+    function new(hce_cir_env env);
+      super.new("trigger_window", env);
+    endfunction
+
+    task body();
+      hce_cir_config   value;
+      hce_cir_run_t    run;
+      hce_cir_axi_item item;
+      longint          x;
+      int              offsets[$];
+      int              seen[3];
+      int              offset;
+
+      offsets = '{-1, 0, 1, -1, 0, 1};
+      offsets.shuffle();
+      foreach (offsets[index]) begin
+        value = short_config();
+        cfg = value;
+        env.axi.set_burst(1);
+        configure(value, 0);
+        settle();
+        x = now() + 8;
+        item = start(HCE_CIR_START_TRIGGER, x);
+        pulse_trigger(x + offsets[index], $urandom_range(4, 1));
+        wait_accepted(item);
+        clocks(3);
+        offset = int'(env.trigger.last() - item.accept_k);
+        $display("trigger start accepted at clock %0d, trigger at %0d (offset %0d)", item.accept_k,
+                 env.trigger.last(), offset);
+        if (offset >= -1 && offset <= 1)
+          seen[offset + 1]++;
+        void'(read(HCE_CIR_TRIG_LO));
+        void'(read(HCE_CIR_TRIG_HI));
+        void'(read(HCE_CIR_STATE));
+        void'(read(HCE_CIR_STATUS));
+        run = model_run();
+        clocks(8);
+        if (run.t0 < 0) begin
+          // An early trigger leaves the run armed: a later one starts it
+          clocks($urandom_range(20));
+          pulse_trigger(now() + 2, 2);
+        end
+        wait_done("trigger run");
+        env.axi.set_random(0, 100);
+        read_out(value.period());
+        void'(write(HCE_CIR_STATUS, 32'h1F));
+      end
+      for (int index = 0; index < 3; index++)
+        scoreboard.check(seen[index] > 0, $sformatf("a trigger at offset %0d from the start",
+                                                    index - 1));
+    endtask
+  endclass
+
+  // ==========================================================================
+  // late_start: start times near 4(k + L0), misaligned ones, and the order
+  // of the refusals
+  // ==========================================================================
+  class hce_cir_test_late_start extends hce_cir_host_test;
+    function new(hce_cir_env env);
+      super.new("late_start", env);
+    endfunction
+
+    task body();
+      hce_cir_config   value;
+      hce_cir_axi_item item;
+      longint          x;
+      longint          start_time;
+      int              offset;
+      int              accepted;
+
+      accepted = 0;
+      for (int pass = 0; pass < 8; pass++) begin
+        value = short_config();
+        cfg = value;
+        env.axi.set_burst(1);
+        configure(value, 0);
+        settle();
+        x = now() + 8;
+        offset = $urandom_range(4) - 2;
+        start_time = 4 * (x + HCE_CIR_LEAD + offset);
+        if (pass % 4 == 3)
+          start_time += $urandom_range(3, 1);
+        void'(write(HCE_CIR_START_LO, start_time[31:0], 4'hF, x - 2));
+        void'(write(HCE_CIR_START_HI, start_time[63:32], 4'hF, x - 1));
+        item = start(HCE_CIR_START_AT_TIME, x);
+        wait_item(item);
+        $display("start at time %0d accepted at clock %0d (4(k + L0) = %0d): resp %0d", start_time,
+                 item.accept_k, 4 * (item.accept_k + HCE_CIR_LEAD), item.resp);
+        void'(read(HCE_CIR_STATUS));
+        void'(read(HCE_CIR_STATE));
+        if (item.expected_resp == HCE_CIR_OKAY) begin
+          accepted++;
+          if ($urandom_range(1) == 1) begin
+            // A misaligned start while armed is refused as BUSY, not CONFIG
+            write_start_time(start_time + 1);
+            void'(start(HCE_CIR_START_AT_TIME));
+          end
+          finish_run(value, "start at time", pass < 3);
+          if (pass >= 3) begin
+            void'(abort());
+            clocks(4);
+          end
+        end
+        void'(write(HCE_CIR_STATUS, 32'h1F));
+      end
+      scoreboard.check(accepted > 0, "a start at time was accepted");
+    endtask
+  endclass
+
+  // ==========================================================================
+  // flags_irq: STATUS clears next to their events, the interrupt and an
+  // abort in the clock of DONE
+  // ==========================================================================
+  class hce_cir_test_flags_irq extends hce_cir_host_test;
+    function new(hce_cir_env env);
+      super.new("flags_irq", env);
+    endfunction
+
+    task body();
+      hce_cir_config   value;
+      hce_cir_run_t    run;
+      hce_cir_axi_item item;
+      bit              okay;
+      int              offset;
+
+      for (int pass = 0; pass < 6; pass++) begin
+        value = short_config();
+        cfg = value;
+        env.axi.set_burst(1);
+        configure(value, 0);
+        void'(write(HCE_CIR_IRQ_EN, 32'($urandom_range(31))));
+        settle();
+        start_wait(HCE_CIR_START_NOW, run, okay);
+        run = model_run();
+        offset = $urandom_range(4) - 2;
+        if (pass < 3) begin
+          // W1C of DONE around the clock of DONE
+          item = write(HCE_CIR_STATUS, 32'h1F, 4'hF, run.d + offset);
+        end else begin
+          // Abort in or next to the clock of DONE
+          item = abort(run.d + offset);
+        end
+        void'(read(HCE_CIR_STATUS, run.d + offset));
+        void'(read(HCE_CIR_STATE, run.d + offset));
+        void'(read(HCE_CIR_RESULT, run.d + offset + 1));
+        wait_item(item);
+        $display("%s accepted at clock %0d, DONE at %0d", item.describe(), item.accept_k, run.d);
+        clocks(10);
+        void'(read(HCE_CIR_STATUS));
+        void'(read(HCE_CIR_STATE));
+        env.axi.set_random(1, 80);
+        if (pass < 3)
+          read_out(value.period());
+        void'(write(HCE_CIR_STATUS, 32'h1F));
+
+        // A trigger and a clear of TRIG in the clocks around it
+        env.axi.set_burst(1);
+        settle();
+        offset = $urandom_range(4) - 2;
+        void'(write(HCE_CIR_STATUS, 32'h10, 4'hF, now() + 10 + offset));
+        pulse_trigger(now() + 9, 2);
+        clocks(12);
+        void'(read(HCE_CIR_STATUS));
+        void'(read(HCE_CIR_TRIG_LO));
+        clocks(10);
+      end
+    endtask
+  endclass
+
+  // ==========================================================================
+  // host_latency: back to back requests, the read latency and the limit of
+  // eight outstanding requests on each channel
+  // ==========================================================================
+  class hce_cir_test_host_latency extends hce_cir_host_test;
+    function new(hce_cir_env env);
+      super.new("host_latency", env);
+    endfunction
+
+    task body();
+      hce_cir_config   value;
+      hce_cir_run_t    run;
+      hce_cir_axi_item reads[$];
+      hce_cir_axi_item writes[$];
+      int              gaps;
+      int              slow;
+
+      value = short_config();
+      env.axi.set_random(0, 100);
+      run_once(value, HCE_CIR_START_NOW, "run for the window", run);
+
+      // Back to back with both ready lines high
+      env.axi.set_burst(1);
+      settle();
+      for (int index = 0; index < 64; index++) begin
+        reads.push_back(read((index % 2 == 0) ? 15'(HCE_CIR_WINDOW + 4 * index) : HCE_CIR_COUNT_LO));
+        writes.push_back(write(HCE_CIR_IRQ_EN, 32'(index % 32)));
+      end
+      foreach (reads[index])
+        wait_item(reads[index]);
+      foreach (writes[index])
+        wait_item(writes[index]);
+      gaps = 0;
+      slow = 0;
+      for (int index = 1; index < 64; index++) begin
+        if (reads[index].accept_k != reads[index - 1].accept_k + 1
+            || writes[index].accept_k != writes[index - 1].accept_k + 1)
+          gaps++;
+        if (reads[index].response_k - reads[index].accept_k != HCE_CIR_R_LATENCY_MIN)
+          slow++;
+      end
+      $display("back to back: read latency %0d clocks to the handshake, B latency %0d",
+               reads[1].response_k - reads[1].accept_k, writes[1].response_k - writes[1].accept_k);
+      scoreboard.check(gaps == 0, $sformatf("requests accepted on every clock, %0d gaps", gaps));
+      scoreboard.check(slow == 0, $sformatf("read data at E(k + 5), %0d reads later", slow));
+
+      // Ready lines held low: eight requests of each kind are taken, then
+      // the channel stops until the responses leave
+      for (int pass = 0; pass < 2; pass++) begin
+        reads.delete();
+        writes.delete();
+        env.axi.b_held = 1;
+        env.axi.r_held = 1;
+        for (int index = 0; index < 12; index++) begin
+          reads.push_back(read(($urandom_range(1) == 1) ? HCE_CIR_ID : 15'(HCE_CIR_WINDOW + 4 * index)));
+          writes.push_back(write(HCE_CIR_IRQ_EN, 32'($urandom_range(31))));
+        end
+        clocks(40);
+        scoreboard.check(reads[7].accepted, "eight reads accepted with RREADY low");
+        scoreboard.check(writes[7].accepted, "eight writes accepted with BREADY low");
+        scoreboard.check(!reads[8].accepted && !writes[8].accepted,
+                         "no ninth request accepted while eight are outstanding");
+        env.axi.b_held = 0;
+        env.axi.r_held = 0;
+        env.axi.set_random(1, 60, 3);
+        foreach (reads[index])
+          wait_item(reads[index]);
+        foreach (writes[index])
+          wait_item(writes[index]);
+        env.axi.set_burst(1);
+      end
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Test selection
+  // ==========================================================================
+  function automatic hce_cir_test_base hce_cir_make_host_test(string name, hce_cir_env env);
+    hce_cir_test_config_before_start config_before_start;
+    hce_cir_test_start_busy          start_busy;
+    hce_cir_test_config_during_run   config_during_run;
+    hce_cir_test_registers           registers;
+    hce_cir_test_reset_mid_run       reset_mid_run;
+    hce_cir_test_trigger_window      trigger_window;
+    hce_cir_test_late_start          late_start;
+    hce_cir_test_flags_irq           flags_irq;
+    hce_cir_test_host_latency        host_latency;
+    case (name)
+      "config_before_start": begin
+        config_before_start = new(env);
+        return config_before_start;
+      end
+      "start_busy": begin
+        start_busy = new(env);
+        return start_busy;
+      end
+      "config_during_run": begin
+        config_during_run = new(env);
+        return config_during_run;
+      end
+      "registers": begin
+        registers = new(env);
+        return registers;
+      end
+      "reset_mid_run": begin
+        reset_mid_run = new(env);
+        return reset_mid_run;
+      end
+      "trigger_window": begin
+        trigger_window = new(env);
+        return trigger_window;
+      end
+      "late_start": begin
+        late_start = new(env);
+        return late_start;
+      end
+      "flags_irq": begin
+        flags_irq = new(env);
+        return flags_irq;
+      end
+      "host_latency": begin
+        host_latency = new(env);
+        return host_latency;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
