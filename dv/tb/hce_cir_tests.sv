@@ -296,6 +296,7 @@ package hce_cir_tests_pkg;
       for (int i = 0; i < 127; i++)
         value.set_code(i, (i % 3 == 1) ? -1 : 1);
       value.search = $urandom_range(value.search_limit(), 1);
+      value.noise_factor = $urandom_range(256);
       env.adc.channel.set_constant(1000 - $urandom_range(2000), 700);
       run_once(value, HCE_CIR_START_NOW, "flat CIR", run);
       scoreboard.check(last_result[2], "flat CIR gives EDGE_AT_START");

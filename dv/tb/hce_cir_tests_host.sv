@@ -208,9 +208,10 @@ package hce_cir_tests_host_pkg;
       // Two starts in consecutive clocks, with CIR reads around them
       for (int pass = 0; pass < 3; pass++) begin
         value = short_config();
+        value.start_time = 4 * (now() + 300);
         cfg = value;
         env.axi.set_burst(1);
-        configure(value, 0);
+        configure(value, 1);
         settle();
         x = now() + 6;
         tau = $urandom_range(value.period() - 1);
