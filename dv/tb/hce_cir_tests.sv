@@ -605,6 +605,77 @@ package hce_cir_tests_pkg;
   endclass
 
   // ==========================================================================
+  // search_limit: W at min(1,023, P / 2) runs, one above is refused, and a
+  // path near a whole period (review finding C2)
+  // ==========================================================================
+  class hce_cir_test_search_limit extends hce_cir_run_test;
+    function new(hce_cir_env env);
+      super.new("search_limit", env);
+    endfunction
+
+    virtual function longint clock_limit();
+      return 100000;
+    endfunction
+
+    task body();
+      int unsigned     shapes[$][2];
+      hce_cir_config   value;
+      hce_cir_axi_item item;
+      hce_cir_run_t    run;
+      bit              okay;
+      int              tau;
+
+      shapes = '{'{127, 2}, '{64, 8}, '{16, 1}, '{5, 16}};
+      env.axi.set_random(1, 80);
+      foreach (shapes[index]) begin
+        value = sized(shapes[index][0], shapes[index][1], 1);
+
+        // Above the limit, then zero: both refused with CONFIG
+        value.search = (value.period() / 2 < 1023) ? value.period() / 2 + 1 : 1024;
+        cfg = value;
+        configure(value, 0);
+        item = start(HCE_CIR_START_NOW);
+        wait_item(item);
+        scoreboard.check(item.resp == 2'(HCE_CIR_SLVERR),
+                         $sformatf("P %0d: W %0d refused", value.period(), value.search));
+        value.search = (value.period() == 1016) ? 1015 : 0;
+        void'(write(HCE_CIR_SEARCH, value.word(HCE_CIR_SEARCH)));
+        item = start(HCE_CIR_START_NOW);
+        wait_item(item);
+        scoreboard.check(item.resp == 2'(HCE_CIR_SLVERR),
+                         $sformatf("P %0d: W %0d refused", value.period(), value.search));
+        void'(read(HCE_CIR_STATUS));
+        void'(write(HCE_CIR_STATUS, 32'h1F));
+
+        // At the limit, with a wide path just before a whole period. One
+        // nonzero code entry leaves no correlation sidelobes ahead of it.
+        value.search = value.search_limit();
+        for (int i = 0; i < 127; i++)
+          value.set_code(i, (i == 0) ? -1 : 0);
+        value.peak_factor = 64;
+        value.noise_factor = 0;
+        wait_writes();
+        value.start_time = 4 * (now() + 100);
+        tau = value.period() - $urandom_range(20, 4);
+        env.adc.channel.set_single(value, int'((value.start_time + tau) % value.period()), 1400, 500, 3);
+        env.adc.channel.noise = 2;
+        env.adc.channel.build(value);
+        configure(value, 1);
+        $display("search limit at clock %0d: %s, path at tau %0d", now(), value.describe(), tau);
+        start_wait(HCE_CIR_START_AT_TIME, run, okay);
+        scoreboard.check(okay, $sformatf("P %0d: W %0d accepted", value.period(), value.search));
+        if (!okay)
+          continue;
+        wait_done("search at the limit");
+        read_out(value.period());
+        scoreboard.check(!last_result[2] && last_edge <= last_peak && last_peak - last_edge < 4,
+                         $sformatf("edge %0d just before the peak %0d, not on its tail", last_edge,
+                                   last_peak));
+      end
+    endtask
+  endclass
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
   function automatic hce_cir_test_base hce_cir_make_test(string name, hce_cir_env env);
@@ -616,6 +687,7 @@ package hce_cir_tests_pkg;
     hce_cir_test_detect_corners detect_corners;
     hce_cir_test_abort_phases   abort_phases;
     hce_cir_test_done_time      done_time;
+    hce_cir_test_search_limit   search_limit;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -652,6 +724,10 @@ package hce_cir_tests_pkg;
       "done_time": begin
         done_time = new(env);
         return done_time;
+      end
+      "search_limit": begin
+        search_limit = new(env);
+        return search_limit;
       end
       default: return null;
     endcase

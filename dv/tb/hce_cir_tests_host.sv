@@ -114,11 +114,14 @@ package hce_cir_tests_host_pkg;
       int              mode;
       longint          x;
       bit              good;
+      bit              flip;
 
+      // Every register in each of the four clocks before the start, two of
+      // them with a valid value and two with an invalid one
       for (int kind = 0; kind < 6; kind++) begin
-        for (int pass = 0; pass < 2; pass++) begin
-          good = (pass == 0) ^ ($urandom_range(1) == 1);
-          gap = $urandom_range(4, 1);
+        flip = $urandom_range(1);
+        for (gap = 1; gap <= 4; gap++) begin
+          good = gap[0] ^ flip;
 
           // A valid base, P = 256, that K = 127 or S = 1 make invalid
           value = sized(8, 8, 1);
