@@ -46,7 +46,7 @@ cir_passed  = grep -q "^TEST PASSED $(call cir_word,$(1),1)$$" $(CIR_BUILD)/$(1)
 .PHONY: test-cir cir-model-built cir-done-time $(addprefix cir-,$(CIR_TESTS))
 
 cir-model-built:
-	@$(MAKE) --no-print-directory cir-model-lib
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) cir-model-lib
 
 # A run passes when its log holds its TEST PASSED line and the simulator
 # ended without an error, so a failed bound assertion also fails the run.
@@ -54,7 +54,7 @@ test-cir: $(CIR_SIM_F) cir-model-built
 	@test -n "$(CIR_RUNS)" || (echo "no runs in $(CIR_CASES)"; exit 1)
 	@mkdir -p $(CIR_BUILD)
 	@rm -f $(CIR_BUILD)/*.log
-	@$(MAKE) --no-print-directory -k $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(CIR_JOBS)) \
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(CIR_JOBS)) \
 	  $(addprefix cir-run-,$(CIR_ORDER)) || true
 	@passed=0; failed=0; known=0; \
 	for run in $(CIR_RUNS); do \
