@@ -355,12 +355,12 @@ package hce_cir_tb_pkg;
       bit [31:0] value;
       value = '0;
       case (addr)
-        HCE_CIR_CODE_LEN:  value = 32'(code_len & 'h7F);
-        HCE_CIR_SPACING:   value = 32'(spacing & 'h1F);
-        HCE_CIR_SYMBOLS:   value = 32'(symbols & 'h1FFF);
-        HCE_CIR_NOISE_WIN: value = 32'((noise_start & 'h7FF) | ((noise_log & 'hF) << 16));
-        HCE_CIR_SEARCH:    value = 32'(search & 'h3FF);
-        HCE_CIR_THRESH:    value = 32'((noise_factor & 'hFFFF) | ((peak_factor & 'hFF) << 16));
+        HCE_CIR_CODE_LEN:  value = code_len & 'h7F;
+        HCE_CIR_SPACING:   value = spacing & 'h1F;
+        HCE_CIR_SYMBOLS:   value = symbols & 'h1FFF;
+        HCE_CIR_NOISE_WIN: value = (noise_start & 'h7FF) | ((noise_log & 'hF) << 16);
+        HCE_CIR_SEARCH:    value = search & 'h3FF;
+        HCE_CIR_THRESH:    value = (noise_factor & 'hFFFF) | ((peak_factor & 'hFF) << 16);
         HCE_CIR_START_LO:  value = start_time[31:0];
         HCE_CIR_START_HI:  value = start_time[63:32];
         default: begin
@@ -610,8 +610,8 @@ package hce_cir_tb_pkg;
       int          value_i;
       int          value_q;
       if (k < -1) begin
-        vif.adc_i <= {$urandom, $urandom};
-        vif.adc_q <= {$urandom, $urandom};
+        vif.adc_i <= 48'({$urandom, $urandom});
+        vif.adc_q <= 48'({$urandom, $urandom});
         return;
       end
       for (int lane = 0; lane < 4; lane++) begin
@@ -916,7 +916,7 @@ package hce_cir_tb_pkg;
           $error("RRESP mismatch: %s accepted at clock %0d, expected %0d, seen %0d",
                  item.describe(), item.accept_k, item.expected_resp, item.resp);
       end
-      if (item.rdata !== 32'(item.expected_data)) begin
+      if (item.rdata !== item.expected_data) begin
         scoreboard.data_mismatches++;
         if (scoreboard.data_mismatches <= HCE_CIR_PRINT_LIMIT)
           $error("read data mismatch: %s accepted at clock %0d, expected 0x%08h, seen 0x%08h",
