@@ -478,6 +478,23 @@ package hce_cir_tests_host_pkg;
       for (int index = 0; index < 3; index++)
         scoreboard.check(seen[index] > 0, $sformatf("a trigger at offset %0d from the start",
                                                     index - 1));
+
+      // An abort cancels an armed trigger start, so the next trigger starts
+      // nothing
+      value = short_config();
+      env.axi.set_random(2, 70);
+      configure(value, 0);
+      item = start(HCE_CIR_START_TRIGGER);
+      wait_item(item);
+      clocks($urandom_range(20));
+      item = abort();
+      wait_item(item);
+      pulse_trigger(now() + $urandom_range(4, 1), 2);
+      clocks(30);
+      item = read(HCE_CIR_STATE);
+      wait_item(item);
+      scoreboard.check(item.rdata[2:0] == HCE_CIR_IDLE,
+                       $sformatf("trigger after an abort leaves the phase IDLE, STATE 0x%03h", item.rdata));
     endtask
   endclass
 
@@ -552,7 +569,14 @@ package hce_cir_tests_host_pkg;
       hce_cir_axi_item item;
       bit              okay;
       int              offset;
+      int              offsets[$];
+      int              trigger_offsets[$];
 
+      // Clears and aborts one clock before DONE, in its clock and one after
+      offsets = '{-1, 0, 1};
+      offsets.shuffle();
+      trigger_offsets = '{-1, 0, 1, -1, 0, 1};
+      trigger_offsets.shuffle();
       for (int pass = 0; pass < 6; pass++) begin
         value = short_config();
         cfg = value;
@@ -562,7 +586,7 @@ package hce_cir_tests_host_pkg;
         settle();
         start_wait(HCE_CIR_START_NOW, run, okay);
         run = model_run();
-        offset = $urandom_range(4) - 2;
+        offset = offsets[pass % 3];
         if (pass < 3) begin
           // W1C of DONE around the clock of DONE
           item = write(HCE_CIR_STATUS, 32'h1F, 4'hF, run.d + offset);
@@ -586,7 +610,7 @@ package hce_cir_tests_host_pkg;
         // A trigger and a clear of TRIG in the clocks around it
         env.axi.set_burst(1);
         settle();
-        offset = $urandom_range(4) - 2;
+        offset = trigger_offsets[pass];
         void'(write(HCE_CIR_STATUS, 32'h10, 4'hF, now() + 10 + offset));
         pulse_trigger(now() + 9, 2);
         clocks(12);
@@ -622,7 +646,8 @@ package hce_cir_tests_host_pkg;
       env.axi.set_burst(1);
       settle();
       for (int index = 0; index < 64; index++) begin
-        reads.push_back(read((index % 2 == 0) ? 15'(HCE_CIR_WINDOW + 4 * index) : HCE_CIR_COUNT_LO));
+        reads.push_back(read((index % 2 == 0) ? 15'(HCE_CIR_WINDOW + 4 * index)
+                             : (index % 4 == 1) ? HCE_CIR_COUNT_LO : HCE_CIR_IRQ_EN));
         writes.push_back(write(HCE_CIR_IRQ_EN, 32'(index % 32)));
       end
       foreach (reads[index])
@@ -672,6 +697,81 @@ package hce_cir_tests_host_pkg;
   endclass
 
   // ==========================================================================
+  // random_mix: starts in every mode, aborts, configuration writes, triggers,
+  // flag clears and reads in a random order
+  // ==========================================================================
+  class hce_cir_test_random_mix extends hce_cir_host_test;
+    function new(hce_cir_env env);
+      super.new("random_mix", env);
+    endfunction
+
+    virtual function longint clock_limit();
+      return 150000;
+    endfunction
+
+    task body();
+      hce_cir_config   value;
+      hce_cir_config   started;
+      hce_cir_run_t    run;
+      hce_cir_axi_item item;
+      longint          read_done;
+      int              choice;
+      bit [14:0]       addrs[$];
+
+      value = short_config();
+      started = value;
+      configure(value, 0);
+      read_done = -1;
+      for (int step = 0; step < 150; step++) begin
+        random_host();
+        choice = $urandom_range(99);
+        if (choice < 15) begin
+          // A start, valid or not, in any mode
+          item = start(random_mode());
+          wait_accepted(item);
+          if (item.expected_resp == HCE_CIR_OKAY)
+            started = value;
+        end else if (choice < 22) begin
+          void'(abort());
+        end else if (choice < 35) begin
+          // A new configuration, now and then out of range
+          value = short_config();
+          if ($urandom_range(4) == 0)
+            value.search = value.search_limit() + $urandom_range(3, 1);
+          configure(value, 0);
+        end else if (choice < 42) begin
+          value.start_time = 4 * (now() + $urandom_range(200)) + (($urandom_range(5) == 0) ? 2 : 0);
+          write_start_time(value.start_time);
+        end else if (choice < 52) begin
+          pulse_trigger(now() + $urandom_range(6, 1), $urandom_range(3, 1));
+        end else if (choice < 60) begin
+          void'(write(HCE_CIR_STATUS, 32'($urandom_range(31))));
+          void'(write(HCE_CIR_IRQ_EN, 32'($urandom_range(31))));
+        end else if (choice < 75) begin
+          value.registers(addrs);
+          void'(read(addrs[$urandom_range(addrs.size() - 1)]));
+          void'(read(HCE_CIR_STATE));
+          void'(read(HCE_CIR_STATUS));
+          void'(read(15'(HCE_CIR_WINDOW + 4 * $urandom_range(4095))));
+        end else begin
+          clocks($urandom_range(300, 20));
+        end
+
+        // A run that reached DONE is read out once
+        run = model_run();
+        if (run.valid && run.d >= 0 && now() > run.d && run.d != read_done) begin
+          wait_writes();
+          run = model_run();
+          if (run.valid && run.d >= 0 && now() > run.d && run.d != read_done) begin
+            read_done = run.d;
+            read_out(started.period());
+          end
+        end
+      end
+    endtask
+  endclass
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
   function automatic hce_cir_test_base hce_cir_make_host_test(string name, hce_cir_env env);
@@ -684,6 +784,7 @@ package hce_cir_tests_host_pkg;
     hce_cir_test_late_start          late_start;
     hce_cir_test_flags_irq           flags_irq;
     hce_cir_test_host_latency        host_latency;
+    hce_cir_test_random_mix          random_mix;
     case (name)
       "config_before_start": begin
         config_before_start = new(env);
@@ -720,6 +821,10 @@ package hce_cir_tests_host_pkg;
       "host_latency": begin
         host_latency = new(env);
         return host_latency;
+      end
+      "random_mix": begin
+        random_mix = new(env);
+        return random_mix;
       end
       default: return null;
     endcase
