@@ -14,3 +14,6 @@ dv/tb/tb_cir.sv
 
 dv/checkers/hce_cir_top_checker.sv
 dv/checkers/hce_cir_top_bind.sv
+
+dv/model/hce_cir_model.c
+dv/model/hce_cir_model_dsp.c
