@@ -12,6 +12,18 @@ dv/tb/hce_cir_tests.sv
 dv/tb/hce_cir_tests_host.sv
 dv/tb/tb_cir.sv
 
+dv/checkers/hce_cir_ctrl_checker.sv
+dv/checkers/hce_cir_ctrl_bind.sv
+dv/checkers/hce_cir_accum_checker.sv
+dv/checkers/hce_cir_accum_bind.sv
+dv/checkers/hce_cir_corr_checker.sv
+dv/checkers/hce_cir_corr_bind.sv
+dv/checkers/hce_cir_mem_checker.sv
+dv/checkers/hce_cir_mem_bind.sv
+dv/checkers/hce_cir_detect_checker.sv
+dv/checkers/hce_cir_detect_bind.sv
+dv/checkers/hce_cir_stamp_checker.sv
+dv/checkers/hce_cir_stamp_bind.sv
 dv/checkers/hce_cir_top_checker.sv
 dv/checkers/hce_cir_top_bind.sv
 
