@@ -1291,6 +1291,7 @@ package hce_cir_tb_pkg;
     int unsigned       edge_at_start_seen;
     int                last_peak;
     int                last_edge;
+    int                last_scale;
     int                last_result;
 
     function new(string name, hce_cir_env env);
@@ -1524,6 +1525,7 @@ package hce_cir_tb_pkg;
       scoreboard.result_sets++;
       result = results[2].rdata;
       last_result = result;
+      last_scale = results[3].rdata;
       last_peak = results[2 + (HCE_CIR_PEAK_INDEX - HCE_CIR_RESULT) / 4].rdata;
       last_edge = results[2 + (HCE_CIR_EDGE_INDEX - HCE_CIR_RESULT) / 4].rdata;
       scoreboard.check(result[0] == results[0].rdata[8],

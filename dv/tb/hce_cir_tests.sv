@@ -676,6 +676,46 @@ package hce_cir_tests_pkg;
   endclass
 
   // ==========================================================================
+  // scale: N, K and the input level spread the CIR over many scale shifts
+  // ==========================================================================
+  class hce_cir_test_scale extends hce_cir_run_test;
+    function new(hce_cir_env env);
+      super.new("scale", env);
+    endfunction
+
+    virtual function longint clock_limit();
+      return 200000;
+    endfunction
+
+    task body();
+      int unsigned   shapes[$][3];
+      hce_cir_config value;
+      hce_cir_run_t  run;
+      int            scales[int];
+      int            level;
+
+      // K, S and N
+      shapes = '{'{16, 1, 1}, '{16, 1, 5}, '{16, 1, 33}, '{16, 1, 260}, '{16, 1, 1500},
+                 '{127, 1, 1}, '{127, 1, 9}, '{127, 1, 70}, '{32, 2, 20}, '{64, 1, 300}};
+      shapes.shuffle();
+      env.axi.set_random(1, 85);
+      foreach (shapes[index]) begin
+        value = sized(shapes[index][0], shapes[index][1], shapes[index][2]);
+        draw_channel(value);
+        level = $urandom_range(2047, 100);
+        env.adc.channel.path_i[0] = ($urandom_range(1) == 1) ? level : -level;
+        env.adc.channel.path_q[0] = int'($urandom_range(level)) - level / 2;
+        env.adc.channel.build(value);
+        run_once(value, random_mode(), $sformatf("scale, K %0d N %0d", value.code_len, value.symbols),
+                 run);
+        scales[last_scale] = 1;
+      end
+      $display("scale shifts seen: %0d distinct", scales.num());
+      scoreboard.check(scales.num() >= 4, $sformatf("%0d distinct scale shifts", scales.num()));
+    endtask
+  endclass
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
   function automatic hce_cir_test_base hce_cir_make_test(string name, hce_cir_env env);
@@ -688,6 +728,7 @@ package hce_cir_tests_pkg;
     hce_cir_test_abort_phases   abort_phases;
     hce_cir_test_done_time      done_time;
     hce_cir_test_search_limit   search_limit;
+    hce_cir_test_scale          scale;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -728,6 +769,10 @@ package hce_cir_tests_pkg;
       "search_limit": begin
         search_limit = new(env);
         return search_limit;
+      end
+      "scale": begin
+        scale = new(env);
+        return scale;
       end
       default: return null;
     endcase

@@ -393,19 +393,25 @@ package hce_cir_tests_host_pkg;
         configure(value, 0);
         start_wait(random_mode(), run, okay);
         run = model_run();
-        if (run.t0 < 0)
+        if (run.t0 < 0) begin
           pulse_trigger(now() + 3, 2);
+          clocks(3);
+        end
         run = model_run();
 
         // Traffic up to the reset: reads of the CIR window and registers
-        phase = $urandom_range(4);
+        // The random terms are cast to int, so that a run time of -1, not
+        // yet known, keeps the sum signed
+        phase = (run.t0 < 0) ? 0 : $urandom_range(4);
         case (phase)
-          0:       target = now() + $urandom_range(6, 1);
-          1:       target = run.t0 / 4 + $urandom_range(20);
-          2:       target = run.m_last + $urandom_range(40, 1);
-          3:       target = run.d - $urandom_range(60, 1);
-          default: target = run.d + $urandom_range(400, 1);
+          0:       target = now() + int'($urandom_range(6, 1));
+          1:       target = run.t0 / 4 + int'($urandom_range(20));
+          2:       target = run.m_last + int'($urandom_range(40, 1));
+          3:       target = run.d - int'($urandom_range(60, 1));
+          default: target = run.d + int'($urandom_range(400, 1));
         endcase
+        $display("reset planned at clock %0d, case %0d, run t0 %0d m_last %0d DONE %0d", target, phase,
+                 run.t0, run.m_last, run.d);
         if (phase == 4)
           for (int tau = 0; tau < 32; tau++)
             void'(read(15'(HCE_CIR_WINDOW + 8 * $urandom_range(2047))));
