@@ -125,6 +125,7 @@ package hce_cir_tb_pkg;
     int unsigned abandoned;
     int unsigned window_reads;
     int unsigned result_sets;
+    int unsigned arithmetic_checks;
 
     function void check(bit ok, string what);
       checks++;
@@ -151,7 +152,8 @@ package hce_cir_tb_pkg;
                write_compared, read_compared, resp_mismatches, data_mismatches, latency_errors);
       $display("scoreboard: irq %0d compared %0d bad, checks %0d failed %0d, protocol %0d, abandoned %0d",
                irq_compared, irq_mismatches, checks, check_failures, protocol_errors, abandoned);
-      $display("scoreboard: result sets %0d, window reads %0d", result_sets, window_reads);
+      $display("scoreboard: result sets %0d, %0d of them worked out from the CIR, window reads %0d",
+               result_sets, arithmetic_checks, window_reads);
     endfunction
 
     function void finish(string name);
@@ -660,6 +662,79 @@ package hce_cir_tb_pkg;
   endclass
 
   // ==========================================================================
+  // Register shadow
+  // ==========================================================================
+  // Configuration registers as the accepted writes left them, and the run
+  // parameters of the last start answered OKAY. Kept apart from the model,
+  // so that the results can be checked against the arithmetic of the
+  // specification on their own.
+  class hce_cir_shadow;
+    hce_cir_config current;
+    hce_cir_config taken;
+    hce_cir_config pending[$];
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      current = new();
+      taken = null;
+      pending.delete();
+    endfunction
+
+    function void accept(bit [14:0] addr, bit [31:0] data, bit [3:0] strb, output bit starts);
+      bit [14:0] word;
+      int        base;
+      starts = 0;
+      if (strb != 4'hF)
+        return;
+      word = addr & 15'h7FFC;
+      case (word)
+        HCE_CIR_CODE_LEN:  current.code_len = data[6:0];
+        HCE_CIR_SPACING:   current.spacing = data[4:0];
+        HCE_CIR_SYMBOLS:   current.symbols = data[12:0];
+        HCE_CIR_NOISE_WIN: begin
+          current.noise_start = data[10:0];
+          current.noise_log = data[19:16];
+        end
+        HCE_CIR_SEARCH:    current.search = data[9:0];
+        HCE_CIR_THRESH: begin
+          current.noise_factor = data[15:0];
+          current.peak_factor = data[23:16];
+        end
+        HCE_CIR_CTRL: begin
+          if (!data[4] && data[1:0] != 2'b00) begin
+            starts = 1;
+            pending.push_back(current.copy());
+          end
+        end
+        default: begin
+          if (word >= HCE_CIR_CODE0 && word < HCE_CIR_CODE0 + 32) begin
+            base = 16 * ((word - HCE_CIR_CODE0) / 4);
+            for (int entry = 0; entry < 16 && base + entry < 127; entry++)
+              case (data[2 * entry +: 2])
+                2'b01:   current.code[base + entry] = 1;
+                2'b11:   current.code[base + entry] = -1;
+                default: current.code[base + entry] = 0;
+              endcase
+          end
+        end
+      endcase
+    endfunction
+
+    // Starts answer in order, so each answer takes the oldest snapshot
+    function void respond(bit starts, bit [1:0] resp);
+      hce_cir_config snapshot;
+      if (!starts || pending.size() == 0)
+        return;
+      snapshot = pending.pop_front();
+      if (resp == 2'(HCE_CIR_OKAY))
+        taken = snapshot;
+    endfunction
+  endclass
+
+  // ==========================================================================
   // AXI4-Lite master
   // ==========================================================================
   class hce_cir_axi_item;
@@ -685,6 +760,7 @@ package hce_cir_tb_pkg;
 
     bit        done;
     bit        abandoned;
+    bit        starts;
     bit [1:0]  resp;
     bit [31:0] rdata;
     longint    response_k;
@@ -711,6 +787,7 @@ package hce_cir_tb_pkg;
   class hce_cir_axi_master;
     virtual hce_cir_if  vif;
     hce_cir_scoreboard  scoreboard;
+    hce_cir_shadow      shadow;
     hce_cir_axi_item    write_queue[$];
     hce_cir_axi_item    read_queue[$];
     hce_cir_axi_item    writes_open[$];
@@ -742,6 +819,7 @@ package hce_cir_tb_pkg;
     function new(virtual hce_cir_if vif, hce_cir_scoreboard scoreboard);
       this.vif = vif;
       this.scoreboard = scoreboard;
+      shadow = new();
       wait_max = 3;
       ready_percent = 70;
       hold_percent = 0;
@@ -787,6 +865,7 @@ package hce_cir_tb_pkg;
     endfunction
 
     function void reset();
+      shadow.reset();
       abandon_all(write_queue);
       abandon_all(read_queue);
       abandon_all(writes_open);
@@ -853,16 +932,18 @@ package hce_cir_tb_pkg;
         $display("axi: %s accepted at clock %0d", item.describe(), k);
       if (keep_log)
         accepted_log.push_back(item);
-      if (active)
+      if (active) begin
         item.expected_resp = hce_cir_model_write(k, int'(item.addr), int'(item.data),
                                                  int'(item.strb));
-      else
+        shadow.accept(item.addr, item.data, item.strb, item.starts);
+      end else
         scoreboard.protocol($sformatf("%s accepted at clock %0d before E(0)", item.describe(), k));
     endfunction
 
     function void write_response(hce_cir_axi_item item, longint k);
       item.resp = vif.cb.s_axi_bresp;
       item.response_k = k;
+      shadow.respond(item.starts, item.resp);
       scoreboard.write_compared++;
       if (k - item.accept_k < HCE_CIR_B_LATENCY_MIN) begin
         scoreboard.latency_errors++;
@@ -1498,6 +1579,10 @@ package hce_cir_tb_pkg;
     task read_out(int period);
       hce_cir_axi_item results[$];
       hce_cir_axi_item taps[$];
+      hce_cir_axi_item last;
+      hce_cir_config   taken;
+      wait_writes();
+      taken = env.axi.shadow.taken;
       results.push_back(read(HCE_CIR_STATE));
       results.push_back(read(HCE_CIR_STATUS));
       for (bit [14:0] addr = HCE_CIR_RESULT; addr <= HCE_CIR_TS_HI; addr += 4)
@@ -1506,12 +1591,146 @@ package hce_cir_tb_pkg;
         taps.push_back(read(15'(HCE_CIR_WINDOW + 8 * tau)));
         taps.push_back(read(15'(HCE_CIR_WINDOW + 8 * tau + 4)));
       end
+      last = read(HCE_CIR_STATE);
       foreach (taps[index])
         wait_item(taps[index]);
       foreach (results[index])
         wait_item(results[index]);
+      wait_item(last);
       check_results(results, taps, period);
+      if (taken != null && taken == env.axi.shadow.taken && results[0].rdata[8] && last.rdata[8]
+          && !last.abandoned)
+        check_arithmetic(results, taps, taken);
     endtask
+
+    // ------------------------------------------------------------------------
+    // Results from the CIR read back
+    // ------------------------------------------------------------------------
+    // Scale, power, peak, noise, threshold, edge, fraction and timestamp are
+    // worked out from the CIR words seen and the parameters of the start, as
+    // the specification defines them, apart from the reference model.
+    function bit [31:0] result_word(hce_cir_axi_item results[$], bit [14:0] addr);
+      return results[2 + (addr - HCE_CIR_RESULT) / 4].rdata;
+    endfunction
+
+    function longint result_pair(hce_cir_axi_item results[$], bit [14:0] addr);
+      return {result_word(results, addr + 4), result_word(results, addr)};
+    endfunction
+
+    function void expect_word(hce_cir_axi_item results[$], bit [14:0] addr, longint value,
+                              string what);
+      scoreboard.check(result_word(results, addr) == value[31:0],
+                       $sformatf("%s at 0x%04h: worked out 0x%08h, read 0x%08h", what, addr,
+                                 value[31:0], result_word(results, addr)));
+    endfunction
+
+    function void expect_pair(hce_cir_axi_item results[$], bit [14:0] addr, longint value,
+                              string what);
+      scoreboard.check(result_pair(results, addr) == value,
+                       $sformatf("%s at 0x%04h: worked out %0d, read %0d", what, addr, value,
+                                 result_pair(results, addr)));
+    endfunction
+
+    function void check_arithmetic(hce_cir_axi_item results[$], hce_cir_axi_item taps[$],
+                                   hce_cir_config run);
+      int        period;
+      int        shift;
+      int        length;
+      bit [31:0] magnitudes;
+      int        h_i;
+      int        h_q;
+      longint    power[];
+      longint    peak;
+      int        peak_index;
+      longint    noise;
+      longint    threshold;
+      bit        not_found;
+      bit        at_start;
+      int        edge_index;
+      int        tau;
+      longint    power_before;
+      longint    fraction;
+      longint    position;
+      longint    t0;
+
+      period = run.period();
+      power = new[period];
+      magnitudes = '0;
+      for (tau = 0; tau < period; tau++) begin
+        // Each magnitude is formed on its own, because an unsigned operand
+        // in the same expression would turn the arithmetic shift logical
+        h_i = taps[2 * tau].rdata;
+        h_q = taps[2 * tau + 1].rdata;
+        h_i = h_i ^ (h_i >>> 31);
+        h_q = h_q ^ (h_q >>> 31);
+        magnitudes = magnitudes | h_i | h_q;
+      end
+      length = 0;
+      for (int bit_index = 0; bit_index < 32; bit_index++)
+        if (magnitudes[bit_index])
+          length = bit_index + 1;
+      shift = (length > 17) ? length - 17 : 0;
+
+      peak = 0;
+      peak_index = 0;
+      for (tau = 0; tau < period; tau++) begin
+        h_i = int'(taps[2 * tau].rdata) >>> shift;
+        h_q = int'(taps[2 * tau + 1].rdata) >>> shift;
+        power[tau] = longint'(h_i) * h_i + longint'(h_q) * h_q;
+        if (power[tau] > peak) begin
+          peak = power[tau];
+          peak_index = tau;
+        end
+      end
+      noise = 0;
+      for (int u = 0; u < (1 << run.noise_log); u++)
+        noise += power[(run.noise_start + u) % period];
+      noise = noise >> run.noise_log;
+      threshold = (longint'(run.noise_factor) * noise) >> 8;
+      if (((longint'(run.peak_factor) * peak) >> 8) > threshold)
+        threshold = (longint'(run.peak_factor) * peak) >> 8;
+      not_found = peak == 0 || threshold > peak;
+
+      edge_index = 0;
+      power_before = 0;
+      fraction = 0;
+      at_start = 0;
+      position = 0;
+      if (!not_found) begin
+        for (int u = 0; u <= int'(run.search); u++) begin
+          tau = (peak_index - int'(run.search) + u + period) % period;
+          if (power[tau] >= threshold) begin
+            edge_index = tau;
+            break;
+          end
+        end
+        power_before = power[(edge_index - 1 + period) % period];
+        if (power_before < threshold) begin
+          fraction = ((power[edge_index] - threshold) << 16) / (power[edge_index] - power_before);
+        end else begin
+          at_start = 1;
+          scoreboard.check(edge_index == (peak_index - int'(run.search) + period) % period,
+                           "EDGE_AT_START only on the first tap of the window");
+        end
+        position = ((longint'(edge_index) << 16) - fraction + (longint'(period) << 16))
+                   % (longint'(period) << 16);
+      end
+
+      t0 = result_pair(results, 15'h0088);
+      expect_word(results, HCE_CIR_RESULT, {29'd0, at_start, not_found, 1'b1}, "RESULT");
+      expect_word(results, HCE_CIR_SCALE, shift, "SCALE");
+      expect_word(results, HCE_CIR_PEAK_INDEX, peak_index, "PEAK_INDEX");
+      expect_pair(results, 15'h0094, peak, "p_pk");
+      expect_pair(results, 15'h009C, noise, "q");
+      expect_pair(results, 15'h00A4, threshold, "T");
+      expect_word(results, HCE_CIR_EDGE_INDEX, edge_index, "EDGE_INDEX");
+      expect_pair(results, 15'h00B0, not_found ? 0 : power[edge_index], "p(tau_e)");
+      expect_pair(results, 15'h00B8, power_before, "p_b");
+      expect_word(results, HCE_CIR_EDGE_FRAC, fraction, "EDGE_FRAC");
+      expect_word(results, 15'h00C4, not_found ? 0 : position[15:0], "TS_FRAC");
+      expect_pair(results, 15'h00C8, not_found ? 0 : t0 + (position >> 16), "TS integer");
+      scoreboard.arithmetic_checks++;
+    endfunction
 
     // Rules that hold whatever the data, checked on the values seen
     function void check_results(hce_cir_axi_item results[$], hce_cir_axi_item taps[$], int period);
