@@ -242,14 +242,31 @@ package hce_cir_tests_host_pkg;
         env.axi.set_random(2, 70);
         while (1) begin
           run = model_run();
-          if (run.d >= 0 && now() >= run.d - 2)
+          if (run.d >= 0 && now() >= run.d - 40)
             break;
           item = start(random_mode());
           void'(read(15'(HCE_CIR_WINDOW + 8 * $urandom_range(2047) + 4 * $urandom_range(1))));
           void'(read(HCE_CIR_STATE));
           wait_item(item);
-          clocks($urandom_range(120, 1));
+          run = model_run();
+          if (run.d >= 0 && run.d - 40 - now() < 120)
+            clocks((run.d - 40 - now() > 1) ? $urandom_range(int'(run.d - 40 - now()), 1) : 1);
+          else
+            clocks($urandom_range(120, 1));
         end
+        // A start one clock before DONE is refused as BUSY, one in the
+        // clock of DONE or after it is taken
+        run = model_run();
+        wait_writes();
+        env.axi.set_burst(1);
+        item = start(HCE_CIR_START_NOW, run.d + pass - 1);
+        wait_item(item);
+        $display("start at clock %0d, DONE at %0d: resp %0d", item.accept_k, run.d, item.resp);
+        scoreboard.check(item.accept_k != run.d - 1 || item.resp == 2'(HCE_CIR_SLVERR),
+                         "start in the clock before DONE refused");
+        scoreboard.check(item.accept_k < run.d || item.resp == 2'(HCE_CIR_OKAY),
+                         "start in the clock of DONE or after taken");
+        env.axi.set_random(1, 80);
         wait_done("run after consecutive starts");
         read_out(value.period());
         void'(write(HCE_CIR_STATUS, 32'h1F));
@@ -519,20 +536,31 @@ package hce_cir_tests_host_pkg;
       longint          x;
       longint          start_time;
       int              offset;
+      int              offsets[$];
       int              accepted;
 
+      // Start times from two clocks late to two clocks spare, then misaligned
+      // ones and one in the far future
+      offsets = '{-2, -1, 0, 1, 2};
+      offsets.shuffle();
+      offsets.push_back(0);
+      offsets.push_back(-1);
+      offsets.push_back(1);
+      offsets.push_back(0);
       accepted = 0;
-      for (int pass = 0; pass < 8; pass++) begin
+      foreach (offsets[pass]) begin
         value = short_config();
         cfg = value;
         env.axi.set_burst(1);
         configure(value, 0);
         settle();
         x = now() + 8;
-        offset = $urandom_range(4) - 2;
+        offset = offsets[pass];
         start_time = 4 * (x + HCE_CIR_LEAD + offset);
-        if (pass % 4 == 3)
+        if (pass >= 5 && pass < 8)
           start_time += $urandom_range(3, 1);
+        if (pass == 8)
+          start_time[63:32] = $urandom_range(32'hFFFF_FFFF, 1);
         void'(write(HCE_CIR_START_LO, start_time[31:0], 4'hF, x - 2));
         void'(write(HCE_CIR_START_HI, start_time[63:32], 4'hF, x - 1));
         item = start(HCE_CIR_START_AT_TIME, x);
@@ -548,11 +576,16 @@ package hce_cir_tests_host_pkg;
             write_start_time(start_time + 1);
             void'(start(HCE_CIR_START_AT_TIME));
           end
-          finish_run(value, "start at time", pass < 3);
-          if (pass >= 3) begin
-            void'(abort());
-            clocks(4);
+          if (pass < 8) begin
+            finish_run(value, "start at time", pass < 2);
+          end else begin
+            // Armed for the far future until the abort
+            clocks(200);
+            void'(read(HCE_CIR_STATE));
+            clocks(20);
           end
+          void'(abort());
+          clocks(4);
         end
         void'(write(HCE_CIR_STATUS, 32'h1F));
       end
