@@ -743,6 +743,7 @@ package hce_cir_tb_pkg;
     bit [31:0] data;
     bit [3:0]  strb;
     longint    not_before;
+    bit        immediate;
 
     int        address_wait;
     int        data_wait;
@@ -841,7 +842,7 @@ package hce_cir_tb_pkg;
     endfunction
 
     function void plan(hce_cir_axi_item item);
-      if (burst) begin
+      if (burst || item.immediate) begin
         item.address_wait = 0;
         item.data_wait = 0;
         return;
@@ -1393,7 +1394,7 @@ package hce_cir_tb_pkg;
       fork
         env.run();
       join_none
-      reset_dut($urandom_range(6, 2), 0);
+      reset_dut($urandom_range(6, 2), 1);
       body();
       drain();
       env.irq.summary();
@@ -1452,6 +1453,8 @@ package hce_cir_tb_pkg;
       if (first_access) begin
         write_item = env.axi.push_write(HCE_CIR_IRQ_EN, 32'($urandom_range(31)), 4'hF, 0);
         read_item = env.axi.push_read(($urandom_range(1) == 1) ? HCE_CIR_IRQ_EN : HCE_CIR_COUNT_LO, 0);
+        write_item.immediate = 1;
+        read_item.immediate = 1;
       end
       while (env.timebase.k < 0 || env.timebase.in_reset)
         @(env.stepped);
