@@ -100,22 +100,31 @@ package hce_cir_tests_pkg;
   // random_run: drawn configurations, start modes and host timing
   // ==========================================================================
   class hce_cir_test_random_run extends hce_cir_run_test;
-    function new(hce_cir_env env);
-      super.new("random_run", env);
+    int unsigned runs;
+    int unsigned max_samples;
+
+    function new(hce_cir_env env, string name = "random_run", int unsigned runs = 3,
+                 int unsigned max_samples = 0);
+      super.new(name, env);
+      this.runs = runs;
+      this.max_samples = max_samples;
     endfunction
 
     virtual function longint clock_limit();
-      return 150000;
+      return 150000 + longint'(runs) * max_samples / 2;
     endfunction
 
     task body();
       hce_cir_config value;
       hce_cir_run_t  run;
-      for (int index = 0; index < 3; index++) begin
+      for (int index = 0; index < runs; index++) begin
         random_host();
         if ($urandom_range(3) == 0)
           void'(write(HCE_CIR_IRQ_EN, 32'($urandom_range(31))));
-        value = draw(($urandom_range(3) == 0) ? 2048 : 512, ($urandom_range(3) == 0) ? 8192 : 2048);
+        if (max_samples > 0)
+          value = draw(2048, max_samples);
+        else
+          value = draw(($urandom_range(3) == 0) ? 2048 : 512, ($urandom_range(3) == 0) ? 8192 : 2048);
         draw_channel(value);
         if ($urandom_range(7) == 0)
           env.adc.channel.kind = HCE_CIR_STIM_NOISE;
@@ -736,6 +745,10 @@ package hce_cir_tests_pkg;
       end
       "random_run": begin
         random_run = new(env);
+        return random_run;
+      end
+      "random_long": begin
+        random_run = new(env, "random_long", 2, 131072);
         return random_run;
       end
       "start_modes": begin
