@@ -226,6 +226,8 @@ package hce_cir_tb_pkg;
     int          code[127];
     bit [1:0]    code_bits[127];
     longint      start_time;
+    int          start_mode;
+    longint      start_k;
 
     // Largest P and N P of a drawn run, to keep simulation time small
     int unsigned max_period;
@@ -408,6 +410,8 @@ package hce_cir_tb_pkg;
       result.code = code;
       result.code_bits = code_bits;
       result.start_time = start_time;
+      result.start_mode = start_mode;
+      result.start_k = start_k;
       result.max_period = max_period;
       result.max_samples = max_samples;
       return result;
@@ -584,18 +588,29 @@ package hce_cir_tb_pkg;
     virtual hce_cir_if vif;
     hce_cir_channel    channel;
     longint unsigned   words;
+    int                samples_i[$];
+    int                samples_q[$];
 
     function new(virtual hce_cir_if vif);
       this.vif = vif;
       channel = new();
     endfunction
 
-    // Word m as the block took it at E(m)
+    // Word m as the block took it at E(m). Every sample since reset is kept,
+    // indexed by the sample count.
     function void to_model(longint m);
       logic [47:0] bus_i;
       logic [47:0] bus_q;
       bus_i = vif.cb.adc_i;
       bus_q = vif.cb.adc_q;
+      if (m == 0) begin
+        samples_i.delete();
+        samples_q.delete();
+      end
+      for (int lane = 0; lane < 4; lane++) begin
+        samples_i.push_back(hce_cir_sext12(bus_i[12 * lane +: 12]));
+        samples_q.push_back(hce_cir_sext12(bus_q[12 * lane +: 12]));
+      end
       hce_cir_model_adc(m,
                         hce_cir_sext12(bus_i[11:0]), hce_cir_sext12(bus_i[23:12]),
                         hce_cir_sext12(bus_i[35:24]), hce_cir_sext12(bus_i[47:36]),
@@ -641,6 +656,7 @@ package hce_cir_tb_pkg;
 
     function void reset();
       previous = 1'bx;
+      seen.delete();
     endfunction
 
     // A rising edge first seen at E(t), with trigger time 4t. Edges in the
@@ -683,7 +699,8 @@ package hce_cir_tb_pkg;
       pending.delete();
     endfunction
 
-    function void accept(bit [14:0] addr, bit [31:0] data, bit [3:0] strb, output bit starts);
+    function void accept(longint k, bit [14:0] addr, bit [31:0] data, bit [3:0] strb,
+                         output bit starts);
       bit [14:0] word;
       int        base;
       starts = 0;
@@ -703,9 +720,13 @@ package hce_cir_tb_pkg;
           current.noise_factor = data[15:0];
           current.peak_factor = data[23:16];
         end
+        HCE_CIR_START_LO:  current.start_time[31:0] = data;
+        HCE_CIR_START_HI:  current.start_time[63:32] = data;
         HCE_CIR_CTRL: begin
           if (!data[4] && data[1:0] != 2'b00) begin
             starts = 1;
+            current.start_mode = data[1:0];
+            current.start_k = k;
             pending.push_back(current.copy());
           end
         end
@@ -936,7 +957,7 @@ package hce_cir_tb_pkg;
       if (active) begin
         item.expected_resp = hce_cir_model_write(k, int'(item.addr), int'(item.data),
                                                  int'(item.strb));
-        shadow.accept(item.addr, item.data, item.strb, item.starts);
+        shadow.accept(k, item.addr, item.data, item.strb, item.starts);
       end else
         scoreboard.protocol($sformatf("%s accepted at clock %0d before E(0)", item.describe(), k));
     endfunction
@@ -1634,6 +1655,71 @@ package hce_cir_tb_pkg;
                                  result_pair(results, addr)));
     endfunction
 
+    // t0 of the start mode, with the leads of the LEADS register
+    function void check_t0(hce_cir_config run, longint t0);
+      longint expected;
+      expected = -1;
+      case (run.start_mode)
+        HCE_CIR_START_NOW:     expected = 4 * (run.start_k + HCE_CIR_LEAD);
+        HCE_CIR_START_AT_TIME: expected = run.start_time;
+        default: begin
+          foreach (env.trigger.seen[index])
+            if (env.trigger.seen[index] >= run.start_k) begin
+              expected = 4 * (env.trigger.seen[index] + HCE_CIR_LEAD);
+              break;
+            end
+        end
+      endcase
+      scoreboard.check(t0 == expected,
+                       $sformatf("t0 %0d of the start in mode %0d at clock %0d, worked out %0d", t0,
+                                 run.start_mode, run.start_k, expected));
+    endfunction
+
+    // Accumulation and correlation over the samples the ADC driver gave
+    function void check_cir(hce_cir_config run, longint t0, hce_cir_axi_item taps[$]);
+      int     period;
+      int     step;
+      longint last;
+      int     sum_i[];
+      int     sum_q[];
+      int     h_i;
+      int     h_q;
+      int     wrong;
+      period = run.period();
+      step = 4 * run.spacing;
+      last = t0 + longint'(run.symbols) * period - 1;
+      if (t0 < 0 || last >= env.adc.samples_i.size()) begin
+        scoreboard.check(0, $sformatf("samples %0d to %0d of the run were not all driven", t0, last));
+        return;
+      end
+      sum_i = new[period];
+      sum_q = new[period];
+      for (int n = 0; n < period; n++) begin
+        sum_i[n] = 0;
+        sum_q[n] = 0;
+        for (int symbol = 0; symbol < run.symbols; symbol++) begin
+          sum_i[n] += env.adc.samples_i[t0 + symbol * period + n];
+          sum_q[n] += env.adc.samples_q[t0 + symbol * period + n];
+        end
+      end
+      wrong = 0;
+      for (int tau = 0; tau < period; tau++) begin
+        h_i = 0;
+        h_q = 0;
+        for (int i = 0; i < run.code_len; i++) begin
+          h_i += run.code[i] * sum_i[(tau + i * step) % period];
+          h_q += run.code[i] * sum_q[(tau + i * step) % period];
+        end
+        if (taps[2 * tau].rdata != h_i || taps[2 * tau + 1].rdata != h_q) begin
+          wrong++;
+          if (wrong <= 3)
+            $error("CIR tau %0d: worked out (%0d, %0d), read (%0d, %0d)", tau, h_i, h_q,
+                   int'(taps[2 * tau].rdata), int'(taps[2 * tau + 1].rdata));
+        end
+      end
+      scoreboard.check(wrong == 0, $sformatf("CIR worked out from the samples, %0d taps differ", wrong));
+    endfunction
+
     function void check_arithmetic(hce_cir_axi_item results[$], hce_cir_axi_item taps[$],
                                    hce_cir_config run);
       int        period;
@@ -1720,6 +1806,8 @@ package hce_cir_tb_pkg;
       end
 
       t0 = result_pair(results, 15'h0088);
+      check_t0(run, t0);
+      check_cir(run, t0, taps);
       expect_word(results, HCE_CIR_RESULT, {29'd0, at_start, not_found, 1'b1}, "RESULT");
       expect_word(results, HCE_CIR_SCALE, shift, "SCALE");
       expect_word(results, HCE_CIR_PEAK_INDEX, peak_index, "PEAK_INDEX");
