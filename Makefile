@@ -30,6 +30,7 @@ include dv/model/model.mk
 include dv/model/cir_model.mk
 include dv/tests.mk
 include dv/tests_array.mk
+include dv/tests_cir.mk
 include dv/accuracy/accuracy.mk
 include dv/accuracy/noise.mk
 include formal/formal.mk
