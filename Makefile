@@ -121,14 +121,16 @@ mutants:
 	$(SLOT) --lend python3 dv/mutants/run.py --jobs $(JOBS)
 
 # ============================================================================
-# Lint and elaboration of the Duplex and Array builds
+# Lint and elaboration of the Duplex and Array builds and the CIR accumulator
 # ============================================================================
 
 DUPLEX_TOP   := hce_duplex_top
 DUPLEX_F     := rtl/hce_duplex.f
 ARRAY_TOP    := hce_array_top
 ARRAY_F      := rtl/hce_array.f
-LINT_BUILDS  := DUPLEX ARRAY
+CIR_TOP      := hce_cir_top
+CIR_F        := rtl/hce_cir.f
+LINT_BUILDS  := DUPLEX ARRAY CIR
 MODELS_F     := rtl/models/models.f
 MACRO_MODELS := $(filter %.v,$(shell cat $(MODELS_F) 2>/dev/null))
 MACROS       := $(basename $(notdir $(MACRO_MODELS)))
