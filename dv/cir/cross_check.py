@@ -210,6 +210,7 @@ def directed_cases():
         # start times that carry into the upper words
         Case("t0_word_carry", config(code16, 1, 2, search=8, t0=(1 << 32) - 4), channel(paths, 20.0), 28),
         Case("t0_large", config(code16, 1, 2, search=8, t0=(1 << 63) + 4), channel(paths, 20.0), 29),
+        Case("t0_last", config(code16, 1, 2, search=8, t0=(1 << 64) - 4), channel(paths, 20.0), 30),
     ]
     return cases
 
