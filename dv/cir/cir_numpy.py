@@ -31,7 +31,6 @@ FRAC_BITS    = 16
 TS_BITS      = 80
 
 DONE_FIXED   = 200
-LEAD_NOW     = 8
 
 
 @dataclasses.dataclass(frozen=True)
@@ -230,13 +229,6 @@ def run(config, x_i, x_q):
     power = power_of(h_i, h_q, result.scale)
     detect(power, config, result)
     return result, h_i, h_q
-
-
-def edge_position(result):
-    """Edge position e in samples as a float, None when not found."""
-    if result.not_found:
-        return None
-    return result.edge_index - result.edge_frac / (1 << FRAC_BITS)
 
 
 # ============================================================================

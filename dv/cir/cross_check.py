@@ -61,6 +61,17 @@ def extremes():
     return make
 
 
+def last_symbol(value_i, value_q, last_i, last_q):
+    """Constant input whose last symbol differs, to reach an exact sum."""
+    def make(config, rng):
+        x_i = np.full(config.symbols * config.period, value_i)
+        x_q = np.full(config.symbols * config.period, value_q)
+        x_i[-config.period:] = last_i
+        x_q[-config.period:] = last_q
+        return x_i, x_q
+    return make
+
+
 def taps(entries):
     """Single-symbol input that is itself the CIR when K = 1 and c(0) = +1."""
     def make(config, rng):
@@ -163,6 +174,9 @@ def directed_cases():
         # scale at its limits and the widest powers
         Case("scale_zero_at_limit", config([1], 16, 64, noise_log2=6, noise_factor=65535), constant(FULL_LOW, FULL_LOW)),
         Case("scale_one", config([1], 16, 65, search=2), constant(FULL_HIGH, 0)),
+        Case("scale_one_at_limit", config([1], 16, 65, search=2, noise_factor=256),
+             last_symbol(FULL_HIGH, FULL_LOW, 64, 0)),
+        Case("scale_zero_minus_one", config([1], 16, 1, search=2, noise_factor=256), constant(-1, -1)),
         Case("scale_zero_small", config(code16, 1, 1), uniform(-40, 40), 11),
         Case("k127_s1_n4096_neg_full", config((1,) * 127, 1, 4096, search=100), constant(FULL_LOW, FULL_LOW)),
         Case("k127_s1_n4096_pos_full", config((-1,) * 127, 1, 4096, search=100), constant(FULL_HIGH, FULL_LOW)),
@@ -239,7 +253,7 @@ def random_cases(count, seed):
 
 def refused_cases():
     """Starts that the parameter check must refuse with CONFIG."""
-    ok = dict(spacing=16, symbols=1, noise_start=0, noise_log2=2, search=4)
+    valid = dict(spacing=16, symbols=1, noise_start=0, noise_log2=2, search=4)
     return [
         Case("refuse_period_short", config([1], 8, 1), None),
         Case("refuse_period_long", config((1,) * 33, 16, 1), None),
@@ -247,11 +261,11 @@ def refused_cases():
         Case("refuse_spacing_17", config([1] * 4, 17, 1), None),
         Case("refuse_symbols_zero", config([1], 16, 0), None),
         Case("refuse_symbols_4097", config([1], 16, 4097), None),
-        Case("refuse_noise_start", config([1], **{**ok, "noise_start": 64}), None),
-        Case("refuse_noise_length", config([1], **{**ok, "noise_log2": 7}), None),
+        Case("refuse_noise_start", config([1], **{**valid, "noise_start": 64}), None),
+        Case("refuse_noise_length", config([1], **{**valid, "noise_log2": 7}), None),
         Case("refuse_noise_log2_11", config((1,) * 32, 16, 1, noise_log2=11), None),
-        Case("refuse_search_zero", config([1], **{**ok, "search": 0}), None),
-        Case("refuse_search_half", config([1], **{**ok, "search": 33}), None),
+        Case("refuse_search_zero", config([1], **{**valid, "search": 0}), None),
+        Case("refuse_search_half", config([1], **{**valid, "search": 33}), None),
     ]
 
 
@@ -425,7 +439,7 @@ def run_case(case, runner, folder):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--runner", default=str(RUNNER))
-    parser.add_argument("--random", type=int, default=20, help="random configurations added")
+    parser.add_argument("--random", type=int, default=40, help="random configurations added")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--only", help="run the cases whose name contains this")
     args = parser.parse_args()
