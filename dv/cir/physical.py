@@ -15,8 +15,9 @@ import cir_numpy as model
 # Stimulus and receiver settings
 # ============================================================================
 
-# Gaussian pulse, 2 samples wide at half amplitude, cut at 6 samples where it
-# is below 1e-10 of its peak
+# Gaussian pulse, 2 samples wide at half amplitude. Its spectrum is 31 dB down
+# at half the sample rate, and it is cut at 6 samples, where it is below 1e-10
+# of its peak.
 PULSE_FWHM       = 2.0
 PULSE_SIGMA      = PULSE_FWHM / (2.0 * math.sqrt(2.0 * math.log(2.0)))
 PULSE_REACH      = 6
