@@ -20,6 +20,8 @@ JOBS    ?= $(shell nproc)
 PARALLEL = $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 SLOT    := $(CURDIR)/.ci/slot
 UNITS   := delay_mem tap_ctrl farrow_bank combiner regs noise seq
+# Unit testbenches of the CIR accumulator, which has no coverage run yet
+CIR_UNITS := cir_corr cir_detect
 TOPS    := duplex
 
 .PHONY: all check lint test elab unit mutants synth
@@ -31,6 +33,7 @@ include dv/model/cir_model.mk
 include dv/tests.mk
 include dv/tests_array.mk
 include dv/tests_cir.mk
+include dv/cir/cir.mk
 include dv/accuracy/accuracy.mk
 include dv/accuracy/noise.mk
 include formal/formal.mk
@@ -40,13 +43,13 @@ include dv/coverage.mk
 # Continuous integration
 # ============================================================================
 
-CHECK_STEPS := lint elab model-selftest cir-model-selftest unit test-top test-array accuracy latency noise-stats coverage formal mutants
+CHECK_STEPS := lint elab model-selftest cir-model-selftest cir-crosscheck cir-physical unit test-top test-array test-cir accuracy latency noise-stats coverage formal mutants
 CHECK_BUILD := $(BUILD)/check
 
 # Start order, longest first, so that the short steps fill the slots behind
 # the long ones
-CHECK_ORDER := mutants coverage formal test-top test-array accuracy noise-stats lint latency unit \
-               model-selftest cir-model-selftest elab
+CHECK_ORDER := mutants coverage formal test-top test-array test-cir accuracy noise-stats lint latency unit \
+               model-selftest cir-model-selftest cir-crosscheck cir-physical elab
 CHECK_ORDER += $(filter-out $(CHECK_ORDER),$(CHECK_STEPS))
 
 # Every step runs beside the others on the JOBS slots, and writes its log to
@@ -111,7 +114,7 @@ elab-unit-%:
 
 # Units run side by side, and every failure is reported
 unit:
-	@$(MAKE) --no-print-directory -k $(PARALLEL) --output-sync=target $(addprefix unit-,$(UNITS))
+	@$(MAKE) --no-print-directory -k $(PARALLEL) --output-sync=target $(addprefix unit-,$(UNITS) $(CIR_UNITS))
 
 # ============================================================================
 # Mutants
