@@ -1,5 +1,5 @@
 # ============================================================================
-# hce_top.sdc  Timing constraints of the block tops
+# hce_top.sdc  Timing constraints of both builds
 # ============================================================================
 
 # Times are in ps and loads in fF, the units of the ASAP7 libraries.
@@ -59,11 +59,8 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 # ----------------------------------------------------------------------------
 set_output_delay -clock clk -max $axi_output_max $axi_outputs
 set_output_delay -clock clk -min $axi_output_min $axi_outputs
-# The CIR accumulator has no DAC bus
-if {[llength $dac_outputs] > 0} {
-  set_output_delay -clock clk -max $dac_output_max $dac_outputs
-  set_output_delay -clock clk -min $dac_output_min $dac_outputs
-}
+set_output_delay -clock clk -max $dac_output_max $dac_outputs
+set_output_delay -clock clk -min $dac_output_min $dac_outputs
 set_output_delay -clock clk -max $irq_output_max [get_ports irq]
 set_output_delay -clock clk -min $irq_output_min [get_ports irq]
 
