@@ -114,14 +114,23 @@ Clock         Step
 ============  =================================================================
 c3            Detector results taken
 c3 + 1        Numerator p(tau_e) - T and denominator p(tau_e) - p_b
-c3 + 2 to     One quotient bit a clock: 2r - d in 38 bits, kept when it is
-c3 + 17       not negative
-c3 + 18       g, zero with NOT_FOUND or EDGE_AT_START. Edge position
+c3 + 2        Low half of the first step
+c3 + 3 to     One quotient bit a clock. The high half of 2r - d is formed
+c3 + 18       with the registered borrow of its low half, and the low half
+              of the next step is formed for both outcomes
+c3 + 19       g, zero with NOT_FOUND or EDGE_AT_START. Edge position
               e = (tau_e 2^16 - g) mod (P 2^16)
-c3 + 19       Low 32 bits of t0 plus the integer part of e
-c3 + 20       High 32 bits with the carry
+c3 + 20       Low 32 bits of t0 plus the integer part of e
+c3 + 21       High 32 bits with the carry
 c3 + 23       Results registered, valid in c4 = c3 + 24
 ============  =================================================================
+
+Each step is the 38-bit subtract 2r - d of a restoring division, split into
+two halves of 19 bits. The low half of the next step depends on the current
+step only through its outcome, so both candidates are formed from registers
+in the current clock and one is kept. A clock then holds one 19-bit borrow
+chain and its selects, where a whole 38-bit chain with the restore select
+would not meet the clock.
 
 With an edge found and p_b < T, the numerator is below the denominator, so
 every remainder is below 2^36 and the quotient below 2^16. The fraction bits
@@ -154,7 +163,7 @@ hce_cir_detect_checker          Statistics reads of words 0 to KS - 1 from
                                 in c3, zero in reset, known after it, and the
                                 relations of NOT_FOUND, EDGE_AT_START, T,
                                 p(tau_e) and p_pk
-hce_cir_stamp_checker           Exactly 16 divider steps from c3 + 2, inputs
+hce_cir_stamp_checker           Exactly 16 divider steps from c3 + 3, inputs
                                 stable from c3, outputs changed only in c4,
                                 zero with NOT_FOUND, g zero with
                                 EDGE_AT_START, TS fraction equal to -g

@@ -32,13 +32,16 @@ module hce_cir_stamp (
   localparam WORDS_WIDTH = HCE_CIR_WORD_BITS + 1;
   localparam STEP_WIDTH  = 5;
   localparam TRIAL_WIDTH = P_WIDTH + 2;             // 2r and its sign
+  localparam TRIAL_LOW   = TRIAL_WIDTH / 2;         // 19
+  localparam TRIAL_HIGH  = TRIAL_WIDTH - TRIAL_LOW; // 19
   // Step count in the clocks after stamp_start
   localparam [STEP_WIDTH-1:0] STEP_OPERANDS     = 1;
-  localparam [STEP_WIDTH-1:0] STEP_FIRST_DIVIDE = 2;
-  localparam [STEP_WIDTH-1:0] STEP_LAST_DIVIDE  = FRAC_WIDTH + 1;           // 17
-  localparam [STEP_WIDTH-1:0] STEP_POSITION     = FRAC_WIDTH + 2;           // 18
-  localparam [STEP_WIDTH-1:0] STEP_TIME_LOW     = FRAC_WIDTH + 3;           // 19
-  localparam [STEP_WIDTH-1:0] STEP_TIME_HIGH    = FRAC_WIDTH + 4;           // 20
+  localparam [STEP_WIDTH-1:0] STEP_PREPARE      = 2;
+  localparam [STEP_WIDTH-1:0] STEP_FIRST_DIVIDE = 3;
+  localparam [STEP_WIDTH-1:0] STEP_LAST_DIVIDE  = FRAC_WIDTH + 2;           // 18
+  localparam [STEP_WIDTH-1:0] STEP_POSITION     = FRAC_WIDTH + 3;           // 19
+  localparam [STEP_WIDTH-1:0] STEP_TIME_LOW     = FRAC_WIDTH + 4;           // 20
+  localparam [STEP_WIDTH-1:0] STEP_TIME_HIGH    = FRAC_WIDTH + 5;           // 21
   localparam [STEP_WIDTH-1:0] STEP_LOAD         = HCE_CIR_STAMP_FIXED - 1;  // 23
   // verilog_format: on
 
@@ -100,9 +103,8 @@ module hce_cir_stamp (
   reg fraction_on_q;
   reg found_q;
   reg [TAU_WIDTH-1:0] edge_index_q;
-  reg [P_WIDTH-1:0] numerator_q;
+  reg [P_WIDTH-1:0] remainder_q;
   reg [P_WIDTH-1:0] divisor_q;
-  reg first_step_q;
 
   always @(posedge clk) begin
     if (stamp_start) begin
@@ -114,35 +116,55 @@ module hce_cir_stamp (
       edge_index_q   <= det_edge_index;
     end
     if (running_q && (step_q == STEP_OPERANDS)) begin
-      numerator_q <= edge_power_q - thresh_q;
-      divisor_q   <= edge_power_q - before_power_q;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      first_step_q <= 1'b0;
-    end else begin
-      first_step_q <= running_q && (step_q == STEP_OPERANDS) && !flush;
+      divisor_q <= edge_power_q - before_power_q;
     end
   end
 
   // ==========================================================================
   // Restoring division, one quotient bit a clock
   // ==========================================================================
-  // The first step takes the numerator through a select ahead of the
-  // subtract, driven from a register, so that the only select behind it is
-  // the restore.
-  reg [P_WIDTH-1:0] remainder_q;
+  // Each step forms 2r - d in two halves of 19 bits. The low half of the next
+  // step depends on this step only through its outcome, so it is formed for
+  // both outcomes into registers of their own, and the next step selects one.
+  // A clock then holds one 19-bit borrow chain and its selects, where a
+  // 38-bit chain and the restore select would not fit. The candidates must
+  // stay in separate registers, or synthesis shares one subtract behind the
+  // outcome.
+  reg [TRIAL_LOW:0] low_fits_q;
+  reg [TRIAL_LOW:0] low_kept_q;
+  reg fits_q;
   reg [FRAC_WIDTH-1:0] quotient_q;
 
-  wire [P_WIDTH-1:0] partial = first_step_q ? numerator_q : remainder_q;
-  wire [TRIAL_WIDTH-1:0] trial = {1'b0, partial, 1'b0} - {2'b00, divisor_q};
-  wire fits = !trial[TRIAL_WIDTH-1];
+  wire [TRIAL_WIDTH-1:0] doubled = {1'b0, remainder_q, 1'b0};
+  wire [TRIAL_WIDTH-1:0] divisor_wide = {2'b00, divisor_q};
+  wire [TRIAL_LOW:0] divisor_low = {1'b0, divisor_wide[TRIAL_LOW-1:0]};
+  wire [TRIAL_LOW:0] trial_low = fits_q ? low_fits_q : low_kept_q;
+
+  wire [TRIAL_HIGH-1:0] trial_high = doubled[TRIAL_WIDTH-1:TRIAL_LOW] -
+      divisor_wide[TRIAL_WIDTH-1:TRIAL_LOW] - {{(TRIAL_HIGH - 1) {1'b0}}, trial_low[TRIAL_LOW]};
+  wire fits = !trial_high[TRIAL_HIGH-1];
+
+  // A trial that fits is below d, so its top two bits are zero
+  wire [P_WIDTH-1:0] remainder_next = fits ? {trial_high[TRIAL_HIGH-3:0], trial_low[TRIAL_LOW-1:0]} :
+      doubled[P_WIDTH-1:0];
+
+  // Low half of the next step, from 2r - d or from 2r
+  wire [TRIAL_LOW:0] low_fits_next = {1'b0, trial_low[TRIAL_LOW-2:0], 1'b0} - divisor_low;
+  wire [TRIAL_LOW:0] low_kept_next = {1'b0, doubled[TRIAL_LOW-2:0], 1'b0} - divisor_low;
 
   always @(posedge clk) begin
-    remainder_q <= fits ? trial[P_WIDTH-1:0] : {partial[P_WIDTH-2:0], 1'b0};
-    if (dividing) begin
+    if (running_q && (step_q == STEP_OPERANDS)) begin
+      remainder_q <= edge_power_q - thresh_q;
+    end else if (dividing) begin
+      remainder_q <= remainder_next;
+    end
+    if (running_q && (step_q == STEP_PREPARE)) begin
+      low_kept_q <= {1'b0, doubled[TRIAL_LOW-1:0]} - divisor_low;
+      fits_q     <= 1'b0;
+    end else if (dividing) begin
+      low_fits_q <= low_fits_next;
+      low_kept_q <= low_kept_next;
+      fits_q     <= fits;
       quotient_q <= {quotient_q[FRAC_WIDTH-2:0], fits};
     end
   end
