@@ -188,7 +188,8 @@ They are followed by 120 random runs, some of them flushed. Seed 1 gives 163
 runs, 25 with NOT_FOUND, 7 with EDGE_AT_START and 123 with a fraction. The
 testbench fails when a run with NOT_FOUND, EDGE_AT_START, s = 14, a window
 that wraps, tau_e = 0 with a nonzero g, g from 1 to 16 or g = 2^16 - 1 was
-not made.
+not made. The same runs also pass when every register of both units starts at a
+random value (seed 5), a case that the make target does not run.
 
 Synthesis
 =========
@@ -201,16 +202,17 @@ following table.
 =====================================  ==============  ==============
 Figure                                 hce_cir_detect  hce_cir_stamp
 =====================================  ==============  ==============
-Worst slack, layout estimate           +137 ps         +3 ps
-Worst slack, timing report             +113 ps         -16 ps
-Endpoints failing the timing report    0               34
-Cells                                  12,984          1,775
-Registers                              2,092           455
-Area                                   1,858 um2       266 um2
+Worst slack, timing report             +113 ps         +10 ps
+Worst slack, layout estimate           +137 ps         +1 ps
+Failing endpoints                      0               0
+Cells                                  12,984          1,846
+Registers                              2,092           459
+Area                                   1,858 um2       277 um2
 =====================================  ==============  ==============
 
 The detector's worst path is the carry-propagate add of a power. The stamp's
-worst path is the divider step (the 38-bit subtract and the restore select
-into ``remainder_q`` and ``quotient_q``). Synthesis builds that subtract as a
-ripple chain, because its layout estimate still meets the clock, and the
-timing report, with wire loads by fan-out, finds it 16 ps short.
+worst paths are the 36-bit subtracts of its operands, which synthesis builds
+as ripple chains because the layout estimate still meets the clock. A
+divider step with the whole 38-bit subtract missed the clock by 16 ps in the
+timing report, so the step is split in two halves as described for
+hce_cir_stamp.
