@@ -114,14 +114,23 @@ Clock         Step
 ============  =================================================================
 c3            Detector results taken
 c3 + 1        Numerator p(tau_e) - T and denominator p(tau_e) - p_b
-c3 + 2 to     One quotient bit a clock: 2r - d in 38 bits, kept when it is
-c3 + 17       not negative
-c3 + 18       g, zero with NOT_FOUND or EDGE_AT_START. Edge position
+c3 + 2        Low half of the first step
+c3 + 3 to     One quotient bit a clock. The high half of 2r - d is formed
+c3 + 18       with the registered borrow of its low half, and the low half
+              of the next step is formed for both outcomes
+c3 + 19       g, zero with NOT_FOUND or EDGE_AT_START. Edge position
               e = (tau_e 2^16 - g) mod (P 2^16)
-c3 + 19       Low 32 bits of t0 plus the integer part of e
-c3 + 20       High 32 bits with the carry
+c3 + 20       Low 32 bits of t0 plus the integer part of e
+c3 + 21       High 32 bits with the carry
 c3 + 23       Results registered, valid in c4 = c3 + 24
 ============  =================================================================
+
+Each step is the 38-bit subtract 2r - d of a restoring division, split into
+two halves of 19 bits. The low half of the next step depends on the current
+step only through its outcome, so both candidates are formed from registers
+in the current clock and one is kept. A clock then holds one 19-bit borrow
+chain and its selects, where a whole 38-bit chain with the restore select
+would not meet the clock.
 
 With an edge found and p_b < T, the numerator is below the denominator, so
 every remainder is below 2^36 and the quotient below 2^16. The fraction bits
@@ -154,7 +163,7 @@ hce_cir_detect_checker          Statistics reads of words 0 to KS - 1 from
                                 in c3, zero in reset, known after it, and the
                                 relations of NOT_FOUND, EDGE_AT_START, T,
                                 p(tau_e) and p_pk
-hce_cir_stamp_checker           Exactly 16 divider steps from c3 + 2, inputs
+hce_cir_stamp_checker           Exactly 16 divider steps from c3 + 3, inputs
                                 stable from c3, outputs changed only in c4,
                                 zero with NOT_FOUND, g zero with
                                 EDGE_AT_START, TS fraction equal to -g
@@ -179,7 +188,8 @@ They are followed by 120 random runs, some of them flushed. Seed 1 gives 163
 runs, 25 with NOT_FOUND, 7 with EDGE_AT_START and 123 with a fraction. The
 testbench fails when a run with NOT_FOUND, EDGE_AT_START, s = 14, a window
 that wraps, tau_e = 0 with a nonzero g, g from 1 to 16 or g = 2^16 - 1 was
-not made.
+not made. The same runs also pass when every register of both units starts at a
+random value (seed 5), a case that the make target does not run.
 
 Synthesis
 =========
@@ -192,16 +202,17 @@ following table.
 =====================================  ==============  ==============
 Figure                                 hce_cir_detect  hce_cir_stamp
 =====================================  ==============  ==============
-Worst slack, layout estimate           +137 ps         +3 ps
-Worst slack, timing report             +113 ps         -16 ps
-Endpoints failing the timing report    0               34
-Cells                                  12,984          1,775
-Registers                              2,092           455
-Area                                   1,858 um2       266 um2
+Worst slack, timing report             +113 ps         +10 ps
+Worst slack, layout estimate           +137 ps         +1 ps
+Failing endpoints                      0               0
+Cells                                  12,984          1,846
+Registers                              2,092           459
+Area                                   1,858 um2       277 um2
 =====================================  ==============  ==============
 
 The detector's worst path is the carry-propagate add of a power. The stamp's
-worst path is the divider step (the 38-bit subtract and the restore select
-into ``remainder_q`` and ``quotient_q``). Synthesis builds that subtract as a
-ripple chain, because its layout estimate still meets the clock, and the
-timing report, with wire loads by fan-out, finds it 16 ps short.
+worst paths are the 36-bit subtracts of its operands, which synthesis builds
+as ripple chains because the layout estimate still meets the clock. A
+divider step with the whole 38-bit subtract missed the clock by 16 ps in the
+timing report, so the step is split in two halves as described for
+hce_cir_stamp.
