@@ -297,6 +297,8 @@ Flush                      A K = 127, S = 2 run at full scale flushed after
                            in the writes of each group and before the last
                            write, each followed two clocks later by a run with
                            P = 64
+Reset                      The same run reset in its reads and in its writes,
+                           each followed by a run with P = 64
 Accumulation               N = 1 (P = 248 and 2,032), N = 3 and 5, and
                            N = 4,096 at full scale of both signs with P = 64,
                            read through hce_cir_accum, and a run flushed in

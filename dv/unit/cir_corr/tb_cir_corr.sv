@@ -151,6 +151,7 @@ module tb_cir_corr;
   bit                                writes_expected = 1'b0;
   int                                runs_checked = 0;
   int                                flush_runs = 0;
+  int                                reset_runs = 0;
   int                                full_scale_runs = 0;
 
   // Accumulated symbol and expected CIR, by sample and tap index
@@ -530,6 +531,45 @@ module tb_cir_corr;
     flush_runs++;
   endtask
 
+  // Reset at a clock of a large run. No write may follow until the next
+  // corr_start, which comes two clocks after the release.
+  task automatic reset_then_small(input string name, input int reset_after);
+    pick_shape(HCE_CIR_K_MAX, 2);
+    pick_code(CodeSigns);
+    pick_symbol(DataMatched);
+    model_cir();
+    load_direct_words();
+    direct = 1'b1;
+    @(posedge clk);
+    apply_settings();
+    wait_clocks(2);
+    start_correlation();
+    at_clock(start_clock + reset_after);
+    #0.3;
+    rst_n = 1'b0;
+    writes_expected = 1'b0;
+    wait_clocks(3);
+    #0.3;
+    rst_n = 1'b1;
+    @(posedge clk);
+    if (cir_or !== '0 || cir_wr_en !== 1'b0 || corr_rd_en !== 1'b0) begin
+      fail($sformatf("%s: outputs not cleared by reset", name));
+    end
+
+    run_kk = 1 << $urandom_range(0, 2);
+    pick_shape(run_kk, HCE_CIR_P_MIN / (4 * run_kk));
+    pick_code(CodeTernary);
+    pick_symbol(DataSmall);
+    model_cir();
+    load_direct_words();
+    apply_settings();
+    wait_clocks(1);
+    start_correlation();
+    check_correlation(name);
+    read_back(name);
+    reset_runs++;
+  endtask
+
   // ==========================================================================
   // Accumulation run
   // ==========================================================================
@@ -689,6 +729,10 @@ module tb_cir_corr;
     flush_then_small("flush before the last write",
                      2 * (2 * HCE_CIR_K_MAX - 1) - HCE_CIR_K_MAX + 129);
 
+    // Reset in the reads and in the writes of a run, then a run with P = 64
+    reset_then_small("reset in the reads", 100);
+    reset_then_small("reset in the writes", 300);
+
     // Accumulation: first symbol only, full scale over 4,096 symbols, wrap
     accum_run("accumulate N1 K31 S2", 31, 2, 1, AdcRandom, CodeTernary);
     accum_run("accumulate N1 K127 S4", 127, 4, 1, AdcRandom, CodeTernary);
@@ -708,8 +752,8 @@ module tb_cir_corr;
     wait_clocks(10);
     if (full_scale_runs < 5) fail($sformatf("only %0d runs reached |h| >= 2^29", full_scale_runs));
     if (errors == 0) begin
-      $display("TEST PASSED: %0d runs, %0d after a flush, %0d near full scale", runs_checked,
-               flush_runs, full_scale_runs);
+      $display("TEST PASSED: %0d runs, %0d after a flush, %0d after a reset, %0d near full scale",
+               runs_checked, flush_runs, reset_runs, full_scale_runs);
     end else begin
       $display("TEST FAILED: %0d errors", errors);
     end
