@@ -113,15 +113,17 @@ steps are listed in the following table, with c3 the clock of
 Clock         Step
 ============  =================================================================
 c3            Detector results taken
-c3 + 1        Numerator p(tau_e) - T and denominator p(tau_e) - p_b
-c3 + 2        Low half of the first step
-c3 + 3 to     One quotient bit a clock. The high half of 2r - d is formed
-c3 + 18       with the registered borrow of its low half, and the low half
+c3 + 1        Low halves of the numerator p(tau_e) - T and the denominator
+              p(tau_e) - p_b
+c3 + 2        High halves with the registered borrows
+c3 + 3        Low half of the first step
+c3 + 4 to     One quotient bit a clock. The high half of 2r - d is formed
+c3 + 19       with the registered borrow of its low half, and the low half
               of the next step is formed for both outcomes
-c3 + 19       g, zero with NOT_FOUND or EDGE_AT_START. Edge position
+c3 + 20       g, zero with NOT_FOUND or EDGE_AT_START. Edge position
               e = (tau_e 2^16 - g) mod (P 2^16)
-c3 + 20       Low 32 bits of t0 plus the integer part of e
-c3 + 21       High 32 bits with the carry
+c3 + 21       Low 32 bits of t0 plus the integer part of e
+c3 + 22       High 32 bits with the carry
 c3 + 23       Results registered, valid in c4 = c3 + 24
 ============  =================================================================
 
@@ -211,8 +213,9 @@ Area                                   1,858 um2       277 um2
 =====================================  ==============  ==============
 
 The detector's worst path is the carry-propagate add of a power. The stamp's
-worst paths are the 36-bit subtracts of its operands, which synthesis builds
-as ripple chains because the layout estimate still meets the clock. A
+worst paths were the 36-bit subtracts of its operands, which synthesis built
+as ripple chains. In the synthesis of the whole block they missed the clock
+by 31 ps, so they are now formed in two halves over two clocks. A
 divider step with the whole 38-bit subtract missed the clock by 16 ps in the
 timing report, so the step is split in two halves as described for
 hce_cir_stamp.

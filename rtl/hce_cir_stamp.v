@@ -34,15 +34,17 @@ module hce_cir_stamp (
   localparam TRIAL_WIDTH = P_WIDTH + 2;             // 2r and its sign
   localparam TRIAL_LOW   = TRIAL_WIDTH / 2;         // 19
   localparam TRIAL_HIGH  = TRIAL_WIDTH - TRIAL_LOW; // 19
+  localparam OPERAND_LOW = P_WIDTH / 2;             // 18
   // Step count in the clocks after stamp_start
-  localparam [STEP_WIDTH-1:0] STEP_OPERANDS     = 1;
-  localparam [STEP_WIDTH-1:0] STEP_PREPARE      = 2;
-  localparam [STEP_WIDTH-1:0] STEP_FIRST_DIVIDE = 3;
-  localparam [STEP_WIDTH-1:0] STEP_LAST_DIVIDE  = FRAC_WIDTH + 2;           // 18
-  localparam [STEP_WIDTH-1:0] STEP_POSITION     = FRAC_WIDTH + 3;           // 19
-  localparam [STEP_WIDTH-1:0] STEP_TIME_LOW     = FRAC_WIDTH + 4;           // 20
-  localparam [STEP_WIDTH-1:0] STEP_TIME_HIGH    = FRAC_WIDTH + 5;           // 21
-  localparam [STEP_WIDTH-1:0] STEP_LOAD         = HCE_CIR_STAMP_FIXED - 1;  // 23
+  localparam [STEP_WIDTH-1:0] STEP_OPERANDS_LOW  = 1;
+  localparam [STEP_WIDTH-1:0] STEP_OPERANDS_HIGH = 2;
+  localparam [STEP_WIDTH-1:0] STEP_PREPARE       = 3;
+  localparam [STEP_WIDTH-1:0] STEP_FIRST_DIVIDE  = 4;
+  localparam [STEP_WIDTH-1:0] STEP_LAST_DIVIDE   = FRAC_WIDTH + 3;           // 19
+  localparam [STEP_WIDTH-1:0] STEP_POSITION      = FRAC_WIDTH + 4;           // 20
+  localparam [STEP_WIDTH-1:0] STEP_TIME_LOW      = FRAC_WIDTH + 5;           // 21
+  localparam [STEP_WIDTH-1:0] STEP_TIME_HIGH     = FRAC_WIDTH + 6;           // 22
+  localparam [STEP_WIDTH-1:0] STEP_LOAD          = HCE_CIR_STAMP_FIXED - 1;  // 23
   // verilog_format: on
 
   input wire clk;
@@ -95,8 +97,10 @@ module hce_cir_stamp (
   // Operands
   // ==========================================================================
   // The detector results are taken in the clock of stamp_start and the
-  // differences formed in the next. With an edge found, p_b < T <= p(tau_e),
-  // so the numerator is below the denominator.
+  // differences formed over the next two, low halves first, because a 36-bit
+  // subtract after the operand registers is built as one borrow chain that
+  // misses the clock. With an edge found, p_b < T <= p(tau_e), so the
+  // numerator is below the denominator.
   reg [P_WIDTH-1:0] edge_power_q;
   reg [P_WIDTH-1:0] before_power_q;
   reg [P_WIDTH-1:0] thresh_q;
@@ -105,6 +109,8 @@ module hce_cir_stamp (
   reg [TAU_WIDTH-1:0] edge_index_q;
   reg [P_WIDTH-1:0] remainder_q;
   reg [P_WIDTH-1:0] divisor_q;
+  reg [OPERAND_LOW:0] remainder_low_q;
+  reg [OPERAND_LOW:0] divisor_low_q;
 
   always @(posedge clk) begin
     if (stamp_start) begin
@@ -115,8 +121,17 @@ module hce_cir_stamp (
       found_q        <= !det_not_found;
       edge_index_q   <= det_edge_index;
     end
-    if (running_q && (step_q == STEP_OPERANDS)) begin
-      divisor_q <= edge_power_q - before_power_q;
+    if (running_q && (step_q == STEP_OPERANDS_LOW)) begin
+      remainder_low_q <= {1'b0, edge_power_q[OPERAND_LOW-1:0]} - {1'b0, thresh_q[OPERAND_LOW-1:0]};
+      divisor_low_q   <= {1'b0, edge_power_q[OPERAND_LOW-1:0]} -
+          {1'b0, before_power_q[OPERAND_LOW-1:0]};
+    end
+    if (running_q && (step_q == STEP_OPERANDS_HIGH)) begin
+      divisor_q <= {
+        edge_power_q[P_WIDTH-1:OPERAND_LOW] - before_power_q[P_WIDTH-1:OPERAND_LOW] -
+            {{(P_WIDTH - OPERAND_LOW - 1) {1'b0}}, divisor_low_q[OPERAND_LOW]},
+        divisor_low_q[OPERAND_LOW-1:0]
+      };
     end
   end
 
@@ -153,8 +168,12 @@ module hce_cir_stamp (
   wire [TRIAL_LOW:0] low_kept_next = {1'b0, doubled[TRIAL_LOW-2:0], 1'b0} - divisor_low;
 
   always @(posedge clk) begin
-    if (running_q && (step_q == STEP_OPERANDS)) begin
-      remainder_q <= edge_power_q - thresh_q;
+    if (running_q && (step_q == STEP_OPERANDS_HIGH)) begin
+      remainder_q <= {
+        edge_power_q[P_WIDTH-1:OPERAND_LOW] - thresh_q[P_WIDTH-1:OPERAND_LOW] -
+            {{(P_WIDTH - OPERAND_LOW - 1) {1'b0}}, remainder_low_q[OPERAND_LOW]},
+        remainder_low_q[OPERAND_LOW-1:0]
+      };
     end else if (dividing) begin
       remainder_q <= remainder_next;
     end

@@ -73,10 +73,10 @@ module hce_cir_stamp_checker (
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) stamp_start |-> !active_q);
 
-  // The operands take three clocks, then one step a clock
+  // The operands take four clocks, then one step a clock
   a_sixteen_steps :
   assert property (@(posedge clk) disable iff (!rst_n || flush) stamp_start |=>
-      !dividing [* 2] ##1 dividing [* HCE_CIR_FRAC_WIDTH] ##1 !dividing);
+      !dividing [* 3] ##1 dividing [* HCE_CIR_FRAC_WIDTH] ##1 !dividing);
 
   a_steps_counted :
   assert property (@(posedge clk) disable iff (!rst_n) at_c4 |->
