@@ -26,7 +26,15 @@ set_tie_cells -high $option(-tie_high) -low $option(-tie_low)
 # ----------------------------------------------------------------------------
 # Sources
 # ----------------------------------------------------------------------------
-proc read_file_list {path} {
+# A -f line reads a nested list, whose paths are relative to the repository
+# root like those of the outer list. Each file and folder is taken once.
+proc read_file_list {path {parents {}}} {
+    if {[lsearch -exact $parents $path] >= 0} {
+        error "file list $path includes itself"
+    }
+    if {![file readable $path]} {
+        error "file list $path is missing"
+    }
     set channel [open $path r]
     set text [read $channel]
     close $channel
@@ -39,12 +47,18 @@ proc read_file_list {path} {
         if {$line eq ""} {
             continue
         }
-        if {[string match +incdir+* $line]} {
+        if {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+            lassign [read_file_list $nested [concat $parents [list $path]]] inner_includes inner_files
+            lappend includes {*}$inner_includes
+            lappend files {*}$inner_files
+        } elseif {[string match +incdir+* $line]} {
             foreach folder [lrange [split $line +] 2 end] {
                 if {$folder ne ""} {
-                    lappend includes -include $folder
+                    lappend includes $folder
                 }
             }
+        } elseif {[string match {[-+]*} $line]} {
+            error "$path: option not handled in a file list: $line"
         } else {
             lappend files $line
         }
@@ -52,8 +66,20 @@ proc read_file_list {path} {
     return [list $includes $files]
 }
 
-lassign [read_file_list $option(-files)] includes files
-read_rtl -top $top {*}$includes {*}$files
+lassign [read_file_list $option(-files)] folders files
+set includes {}
+foreach folder $folders {
+    if {[lsearch -exact $includes $folder] < 0} {
+        lappend includes -include $folder
+    }
+}
+set sources {}
+foreach file $files {
+    if {[lsearch -exact $sources $file] < 0} {
+        lappend sources $file
+    }
+}
+read_rtl -top $top {*}$includes {*}$sources
 set_reset_inputs $option(-reset)
 
 # Each unit is built where it stands but keeps its borders, so that cells,
