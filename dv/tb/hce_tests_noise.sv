@@ -337,12 +337,17 @@ package hce_tests_noise_pkg;
     longint    start;
 
     function new(hce_env env);
+      longint floor_clocks;
       super.new("noise_power", env);
       levels = '{LEVEL_3, LEVEL_300, LEVEL_6000};
       sigmas = '{3.0, 300.0, 6000.0};
       // The floor gets 2^20 values of each output, because the code rounding
-      // alone adds 0.040 dB there.
-      clocks = '{NOISE_CLOCKS, NOISE_CLOCKS / 4, NOISE_CLOCKS / 4};
+      // alone adds 0.040 dB there. The coverage run shortens every window
+      // with +NOISE_CLOCKS=<floor clocks> and keeps every check.
+      if (!$value$plusargs("NOISE_CLOCKS=%d", floor_clocks))
+        floor_clocks = NOISE_CLOCKS;
+      clocks = '{floor_clocks, floor_clocks / 4, floor_clocks / 4};
+      $display("noise_power: windows of %0d, %0d and %0d clocks", clocks[0], clocks[1], clocks[2]);
     endfunction
 
     virtual function longint clock_limit();
