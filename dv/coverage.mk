@@ -26,6 +26,11 @@ COV_FLAGS     := --main --exe --timing --assert --coverage-line --coverage-user 
                  --timescale 1ps/1ps --output-split-cfuncs 1000 -DHCE_SIM \
                  dv/coverage/waivers.vlt
 
+# These unit testbenches build without C++ optimization, which takes a
+# minute or more off each build and adds seconds to its run
+COV_PLAIN_UNITS := tap_ctrl farrow_bank regs
+COV_PLAIN_OPT    = OPT_FAST=-O0 OPT_GLOBAL=-O0
+
 # ============================================================================
 # Runs
 # ============================================================================
@@ -40,7 +45,19 @@ COV_RUNS      := $(shell sed -e 's/\#.*//' $(COV_CASES) 2> /dev/null | awk -v kn
                    NF == 2 && !chosen[$$1] && !skip[$$1 "." $$2] { chosen[$$1] = 1; \
                                                                    print $$1 "." $$2 }')
 
-COV_TARGETS    = $(addprefix cov-top-,$(COV_RUNS)) $(addprefix cov-unit-,$(UNITS))
+# Runs of the longest tests start first, so that none is left alone at the
+# end, and the tap controller's build, the longest of the units, starts first
+COV_LONG      := noise_power noise_bits random arith_ramp play_random host_stress reset_traffic
+COV_ORDER      = $(foreach test,$(COV_LONG),$(filter $(test).%,$(COV_RUNS))) \
+                 $(filter-out $(addsuffix .%,$(COV_LONG)),$(COV_RUNS))
+COV_UNITS      = tap_ctrl $(filter-out tap_ctrl,$(UNITS))
+
+COV_TARGETS    = $(addprefix cov-top-,$(COV_ORDER)) $(addprefix cov-unit-,$(COV_UNITS))
+
+# Coverage runs that take a shorter length of their test with every check
+# kept. The power figures come from the simulator's full-length runs, and
+# lines, branches and cover points reach the same counts in a quarter of it.
+COV_ARGS_noise_power := +NOISE_CLOCKS=32768
 
 # The pattern targets stay off .PHONY, where make would not search rules for
 # them. They name no file, so they always run.
@@ -96,6 +113,7 @@ cov-build-top:
 cov-top-%: cov-build-top
 	@test=$(word 1,$(subst ., ,$*)); log=$(COV_BUILD)/top/$*.log; \
 	$(COV_BUILD)/top/obj/tb_duplex +verilator+seed+$(word 2,$(subst ., ,$*)) +TEST=$$test \
+	  $(COV_ARGS_$(word 1,$(subst ., ,$*))) \
 	  +verilator+coverage+file+$(COV_BUILD)/data/top.$*.dat > $$log 2>&1; \
 	echo "exit $$?" >> $$log; \
 	if grep -q "^TEST PASSED $$test$$" $$log && grep -q "^exit 0$$" $$log; then \
@@ -120,6 +138,7 @@ cov-build-unit-%:
 	  -o tb_$* > $(COV_BUILD)/unit.$*/build.log 2>&1 \
 	  || { tail -30 $(COV_BUILD)/unit.$*/build.log; exit 1; }
 	@$(MAKE) -C $(COV_BUILD)/unit.$*/obj -f Vtb_$*.mk $(COV_PARALLEL) \
+	  $(if $(filter $*,$(COV_PLAIN_UNITS)),$(COV_PLAIN_OPT)) \
 	  >> $(COV_BUILD)/unit.$*/build.log 2>&1 || { tail -30 $(COV_BUILD)/unit.$*/build.log; exit 1; }
 	@echo "coverage build tb_$* done"
 
