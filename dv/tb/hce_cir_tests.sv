@@ -100,22 +100,31 @@ package hce_cir_tests_pkg;
   // random_run: drawn configurations, start modes and host timing
   // ==========================================================================
   class hce_cir_test_random_run extends hce_cir_run_test;
-    function new(hce_cir_env env);
-      super.new("random_run", env);
+    int unsigned runs;
+    int unsigned max_samples;
+
+    function new(hce_cir_env env, string name = "random_run", int unsigned runs = 3,
+                 int unsigned max_samples = 0);
+      super.new(name, env);
+      this.runs = runs;
+      this.max_samples = max_samples;
     endfunction
 
     virtual function longint clock_limit();
-      return 150000;
+      return 150000 + longint'(runs) * max_samples / 2;
     endfunction
 
     task body();
       hce_cir_config value;
       hce_cir_run_t  run;
-      for (int index = 0; index < 3; index++) begin
+      for (int index = 0; index < runs; index++) begin
         random_host();
         if ($urandom_range(3) == 0)
           void'(write(HCE_CIR_IRQ_EN, 32'($urandom_range(31))));
-        value = draw(($urandom_range(3) == 0) ? 2048 : 512, ($urandom_range(3) == 0) ? 8192 : 2048);
+        if (max_samples > 0)
+          value = draw(2048, max_samples);
+        else
+          value = draw(($urandom_range(3) == 0) ? 2048 : 512, ($urandom_range(3) == 0) ? 8192 : 2048);
         draw_channel(value);
         if ($urandom_range(7) == 0)
           env.adc.channel.kind = HCE_CIR_STIM_NOISE;
@@ -676,6 +685,46 @@ package hce_cir_tests_pkg;
   endclass
 
   // ==========================================================================
+  // scale: N, K and the input level spread the CIR over many scale shifts
+  // ==========================================================================
+  class hce_cir_test_scale extends hce_cir_run_test;
+    function new(hce_cir_env env);
+      super.new("scale", env);
+    endfunction
+
+    virtual function longint clock_limit();
+      return 200000;
+    endfunction
+
+    task body();
+      int unsigned   shapes[$][3];
+      hce_cir_config value;
+      hce_cir_run_t  run;
+      int            scales[int];
+      int            level;
+
+      // K, S and N
+      shapes = '{'{16, 1, 1}, '{16, 1, 5}, '{16, 1, 33}, '{16, 1, 260}, '{16, 1, 1500},
+                 '{127, 1, 1}, '{127, 1, 9}, '{127, 1, 70}, '{32, 2, 20}, '{64, 1, 300}};
+      shapes.shuffle();
+      env.axi.set_random(1, 85);
+      foreach (shapes[index]) begin
+        value = sized(shapes[index][0], shapes[index][1], shapes[index][2]);
+        draw_channel(value);
+        level = $urandom_range(2047, 100);
+        env.adc.channel.path_i[0] = ($urandom_range(1) == 1) ? level : -level;
+        env.adc.channel.path_q[0] = int'($urandom_range(level)) - level / 2;
+        env.adc.channel.build(value);
+        run_once(value, random_mode(), $sformatf("scale, K %0d N %0d", value.code_len, value.symbols),
+                 run);
+        scales[last_scale] = 1;
+      end
+      $display("scale shifts seen: %0d distinct", scales.num());
+      scoreboard.check(scales.num() >= 4, $sformatf("%0d distinct scale shifts", scales.num()));
+    endtask
+  endclass
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
   function automatic hce_cir_test_base hce_cir_make_test(string name, hce_cir_env env);
@@ -688,6 +737,7 @@ package hce_cir_tests_pkg;
     hce_cir_test_abort_phases   abort_phases;
     hce_cir_test_done_time      done_time;
     hce_cir_test_search_limit   search_limit;
+    hce_cir_test_scale          scale;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -695,6 +745,10 @@ package hce_cir_tests_pkg;
       end
       "random_run": begin
         random_run = new(env);
+        return random_run;
+      end
+      "random_long": begin
+        random_run = new(env, "random_long", 2, 131072);
         return random_run;
       end
       "start_modes": begin
@@ -728,6 +782,10 @@ package hce_cir_tests_pkg;
       "search_limit": begin
         search_limit = new(env);
         return search_limit;
+      end
+      "scale": begin
+        scale = new(env);
+        return scale;
       end
       default: return null;
     endcase
