@@ -538,9 +538,9 @@ module hce_cir_regs (
   // ---------------------------------------------------------------------------
   // Read pipeline
   // ---------------------------------------------------------------------------
-  // Registers that only writes change are read in clock k + 1, after the
-  // write of clock k. Status, phase, interrupt enable and results are read
-  // in clock k + 3, after the decision stage. A window read is issued to the
+  // Configuration, constants, COUNT and TRIG are read in clock k + 1, after
+  // the write of clock k. Status, phase, interrupt enable and results are
+  // read in clock k + 3, after the decision stage. A window read is issued to the
   // CIR memory in clock k + 2 and its data returns in clock k + 4, when
   // every read leaves.
   reg [4:1] rp_valid_q;
