@@ -156,16 +156,16 @@ The phase of the block is readable in STATE. Each change is an event of the
 clock listed in the following table, for a run with t0 and m_last as above
 and c = m_last + S (2K - 1) - K + 139.
 
-=============  ==================================================
-Phase          From the events of clock
-=============  ==================================================
-IDLE (0)       reset, or the clock of an accepted abort
-ARMED (1)      the clock of the accepted start
-ACCUMULATE (2) m0
-CORRELATE (3)  m_last + 1
-DETECT (4)     c
-DONE (5)       d
-=============  ==================================================
+==============  ==================================================
+Phase           From the events of clock
+==============  ==================================================
+IDLE (0)        reset, or the clock of an accepted abort
+ARMED (1)       the clock of the accepted start
+ACCUMULATE (2)  m0
+CORRELATE (3)   m_last + 1
+DETECT (4)      c
+DONE (5)        d
+==============  ==================================================
 
 A phase change caused by a write accepted at clock k (start, abort) is the
 write's own effect and is seen by a read accepted at clock k. A phase change

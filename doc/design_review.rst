@@ -84,3 +84,30 @@ H5  A handshake completed into skid registers     medium    Ready from registere
 H6  A W1C clear performed D clocks after its      low       A clear accepted at k clears the events    clear_window
     acceptance erased events raised in between              of output clocks up to k only
 ==  ============================================  ========  =========================================  ====================================
+
+CIR accumulator
+===============
+
+The plan of the CIR accumulator was reviewed in the same way, by a reviewer
+who had only the requirements and the plan. The findings are listed in the
+following table. A name in the last column is a top-level test of
+``make test-cir`` unless it is marked as a unit testbench or a make target.
+
+===  ============================================  ========  =========================================  ====================================
+ID   Failing case                                  Severity  Fix                                        Covered by
+===  ============================================  ========  =========================================  ====================================
+CA1  A start was judged on range flags and a       high      A start decides BUSY, CONFIG and LATE and  config_before_start, start_busy,
+     START_TIME that did not yet hold the writes             takes its snapshot from the state that     late_start, random_mix
+     of the clocks just before it, so an invalid             every earlier accepted write leaves, and
+     K was accepted, a past time armed and two               a read sees every earlier write
+     starts back to back both passed
+CA2  A search window near a whole period started   medium    W limited to min(1,023, P / 2), an edge    search_limit, done_time, make
+     on the peak's own tail, and the edge pass               pass of exactly floor((W + 4) / 4) + 1     cir-done-time, unit cir_detect
+     length moved DONE with the data                         words, every pass and divider step run in
+                                                             every run
+CA3  An abort left the correlator's output tail    medium    Abort clears the valid bits of every       abort_phases, unit cir_corr
+     running into the next run's CIR and scale               pipeline that writes a memory or feeds a
+                                                             result
+CA4  Two divider steps per clock did not fit the   low       One restoring step a clock, 16 clocks      make synth of hce_cir_top, unit
+     clock                                                   inside the DONE bound                      cir_detect
+===  ============================================  ========  =========================================  ====================================
