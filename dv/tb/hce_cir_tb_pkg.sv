@@ -1019,6 +1019,9 @@ package hce_cir_tb_pkg;
           $error("RRESP mismatch: %s accepted at clock %0d, expected %0d, seen %0d",
                  item.describe(), item.accept_k, item.expected_resp, item.resp);
       end
+      if ((item.addr & 15'h7FFC) == HCE_CIR_COUNT_LO)
+        scoreboard.check(item.rdata == 32'(4 * item.accept_k),
+                         $sformatf("COUNT_LO 0x%08h read at clock %0d", item.rdata, item.accept_k));
       if (item.rdata !== item.expected_data) begin
         scoreboard.data_mismatches++;
         if (scoreboard.data_mismatches <= HCE_CIR_PRINT_LIMIT)

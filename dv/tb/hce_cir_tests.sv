@@ -533,6 +533,31 @@ package hce_cir_tests_pkg;
       scoreboard.check(failures == 0, "every DONE on the clock of the formula");
     endtask
 
+    // The first clock of every phase, seen by the polls, against the clocks
+    // the timeline gives for a start at time with N = 1. The polls begin
+    // after the start, so the first one sees ARMED.
+    function void check_phases(hce_cir_axi_item polls[$], hce_cir_config value, longint accepted,
+                               longint t_done);
+      longint first[6];
+      longint expected[6];
+      longint m_last;
+      for (int phase = 0; phase < 6; phase++)
+        first[phase] = -1;
+      foreach (polls[index])
+        if (polls[index].rdata[2:0] < 6 && first[polls[index].rdata[2:0]] < 0)
+          first[polls[index].rdata[2:0]] = polls[index].accept_k;
+      m_last = value.start_time / 4 + value.period() / 4 - 1;
+      expected[HCE_CIR_ARMED] = (polls.size() > 0) ? polls[0].accept_k : accepted;
+      expected[HCE_CIR_ACCUMULATE] = value.start_time / 4;
+      expected[HCE_CIR_CORRELATE] = m_last + 1;
+      expected[HCE_CIR_DETECT] = m_last + value.spacing * (2 * value.code_len - 1) - value.code_len + 139;
+      expected[HCE_CIR_DONE] = m_last + t_done;
+      for (int phase = HCE_CIR_ARMED; phase <= HCE_CIR_DONE; phase++)
+        scoreboard.check(first[phase] == expected[phase],
+                         $sformatf("%s first seen at clock %0d, timeline %0d", hce_cir_phase_name(phase),
+                                   first[phase], expected[phase]));
+    endfunction
+
     task measure(int unsigned k, int unsigned s, int unsigned w, int unsigned lane, int fixed,
                  inout longint largest, inout int failures);
       hce_cir_config   value;
@@ -596,6 +621,7 @@ package hce_cir_tests_pkg;
                        "STATE polled in the clock before DONE");
       t_done = d_seen - run.m_last;
       expected = 3 * k * s - s - k + (w + 4) / 4 + fixed;
+      check_phases(polls, value, item.accept_k, expected);
       $display("done time: K %3d S %2d W %4d peak lane %0d: m_last %0d, DONE seen at %0d, model %0d, T_DONE %0d, formula %0d",
                k, s, w, lane, run.m_last, d_seen, run.d, t_done, expected);
       if (t_done != expected || run.d != d_seen) begin

@@ -463,6 +463,7 @@ package hce_cir_tests_host_pkg;
       int              offsets[$];
       int              seen[3];
       int              offset;
+      hce_cir_axi_item trigger_time;
 
       offsets = '{-1, 0, 1, -1, 0, 1};
       offsets.shuffle();
@@ -482,10 +483,14 @@ package hce_cir_tests_host_pkg;
                  env.trigger.last(), offset);
         if (offset >= -1 && offset <= 1)
           seen[offset + 1]++;
-        void'(read(HCE_CIR_TRIG_LO));
+        trigger_time = read(HCE_CIR_TRIG_LO);
         void'(read(HCE_CIR_TRIG_HI));
         void'(read(HCE_CIR_STATE));
         void'(read(HCE_CIR_STATUS));
+        wait_item(trigger_time);
+        scoreboard.check(trigger_time.rdata == 32'(4 * env.trigger.last()),
+                         $sformatf("TRIG_LO 0x%08h for the trigger seen at clock %0d", trigger_time.rdata,
+                                   env.trigger.last()));
         run = model_run();
         clocks(8);
         if (run.t0 < 0) begin
