@@ -369,7 +369,7 @@ package hce_cir_tests_pkg;
 
   // ==========================================================================
   // abort_phases: an abort in every phase, each followed at once by a start
-  // with P = 64 (review finding C3)
+  // with P = 64
   // ==========================================================================
   class hce_cir_test_abort_phases extends hce_cir_run_test;
     int unsigned phases_hit[6];
@@ -493,7 +493,7 @@ package hce_cir_tests_pkg;
 
   // ==========================================================================
   // done_time: the clock of DONE against its formula, by polling STATE on
-  // every clock (review findings C2 and C4)
+  // every clock
   // ==========================================================================
   class hce_cir_test_done_time extends hce_cir_run_test;
     function new(hce_cir_env env);
@@ -641,7 +641,7 @@ package hce_cir_tests_pkg;
 
   // ==========================================================================
   // search_limit: W at min(1,023, P / 2) runs, one above is refused, and a
-  // path near a whole period (review finding C2)
+  // path near a whole period
   // ==========================================================================
   class hce_cir_test_search_limit extends hce_cir_run_test;
     function new(hce_cir_env env);

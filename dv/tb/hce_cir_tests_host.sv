@@ -49,7 +49,7 @@ package hce_cir_tests_host_pkg;
 
   // ==========================================================================
   // config_before_start: a configuration write to a valid and an invalid
-  // value in each of the clocks just before a start (review finding C1)
+  // value in each of the clocks just before a start
   // ==========================================================================
   class hce_cir_test_config_before_start extends hce_cir_host_test;
     int unsigned gaps_hit[5];
@@ -182,7 +182,7 @@ package hce_cir_tests_host_pkg;
 
   // ==========================================================================
   // start_busy: two starts back to back, a start while busy, CIR reads while
-  // busy and next to a start (review finding C1)
+  // busy and next to a start
   // ==========================================================================
   class hce_cir_test_start_busy extends hce_cir_host_test;
     function new(hce_cir_env env);
