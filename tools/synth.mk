@@ -2,14 +2,14 @@
 # synth.mk  Full-size synthesis and timing of either build or one unit
 # ============================================================================
 
-# SYNTH_BUILD selects the build (DUPLEX or ARRAY). A unit is synthesized
-# alone by naming its top, a file list and syn/hce_unit.sdc, with the modules
-# inside it to keep in SYNTH_UNITS.
+# SYNTH_BUILD selects the build (DUPLEX, ARRAY, or CIR for the CIR
+# accumulator). A unit is synthesized alone by naming its top, a file list and
+# syn/hce_unit.sdc, with the modules inside it to keep in SYNTH_UNITS.
 SYNTH_BUILD    ?= DUPLEX
 SYNTH_TOP      ?= $($(SYNTH_BUILD)_TOP)
 SYNTH_F        ?= $($(SYNTH_BUILD)_F)
 SYNTH_DIR       = $(BUILD)/synth/$(SYNTH_TOP)
-SYNTH_SDC      ?= syn/hce_top.sdc
+SYNTH_SDC      ?= $(if $(filter CIR,$(SYNTH_BUILD)),syn/hce_cir.sdc,syn/hce_top.sdc)
 SYNTH_RESET    ?= rst_n
 SYNTH_THREADS  ?= $(JOBS)
 SYNTH_FAMILIES ?= 200
@@ -18,8 +18,11 @@ SYNTH_FAMILIES ?= 200
 SYNTH_EFFORT   ?= high
 
 # Top-level units, each kept whole for per-unit counts and slack
-SYNTH_UNITS    ?= hce_reset_sync hce_host hce_tap_ctrl hce_delay_mem hce_noise \
+EMULATOR_UNITS := hce_reset_sync hce_host hce_tap_ctrl hce_delay_mem hce_noise \
                   hce_farrow_bank hce_combiner
+CIR_UNITS_KEPT := hce_reset_sync hce_cir_regs hce_cir_ctrl hce_cir_accum hce_cir_corr \
+                  hce_cir_mem hce_cir_detect hce_cir_stamp
+SYNTH_UNITS    ?= $(if $(filter CIR,$(SYNTH_BUILD)),$(CIR_UNITS_KEPT),$(EMULATOR_UNITS))
 
 # ----------------------------------------------------------------------------
 # ASAP7 slow corner
