@@ -184,8 +184,8 @@ Abort
 -----
 
 A write of CTRL with ABORT set, accepted at clock k, returns the block to
-IDLE from any phase, clears RESULT_VALID and cancels an armed start. It is
-always accepted with OKAY. A start accepted at clock k + 1 or later is judged
+IDLE from any phase, clears RESULT_VALID and cancels an armed start. With a
+full write strobe it is always accepted with OKAY. A start accepted at clock k + 1 or later is judged
 in IDLE and runs as if no earlier run had been made: nothing of the aborted
 run reaches its CIR, its results or its scale.
 
