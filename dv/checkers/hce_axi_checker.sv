@@ -1,8 +1,12 @@
 // ============================================================================
-// hce_axi_checker.sv  AXI4-Lite and interrupt assertions at either top
+// hce_axi_checker.sv  AXI4-Lite and interrupt assertions at a block top
 // ============================================================================
 
-module hce_axi_checker (
+module hce_axi_checker #(
+    // Reads of the top address half are served one at a time (the
+    // emulator's scenario RAM), or at the register latency (the CIR window)
+    parameter bit RAM_READS = 1'b1
+) (
     input logic        clk,
     input logic        rst_n,
     input logic [14:0] s_axi_awaddr,
@@ -118,7 +122,7 @@ module hce_axi_checker (
   end
 
   always_ff @(posedge clk) begin
-    if (s_axi_arvalid && s_axi_arready) read_is_ram[read_tail] <= s_axi_araddr[14];
+    if (s_axi_arvalid && s_axi_arready) read_is_ram[read_tail] <= s_axi_araddr[14] && RAM_READS;
   end
 
   // --------------------------------------------------------------------------
@@ -189,6 +193,11 @@ module hce_axi_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axi_rvalid |-> s_axi_rresp == 2'b00 || s_axi_rresp == 2'b10)
   else $error("RRESP neither OKAY nor SLVERR");
+
+  a_slverr_reads_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid && s_axi_rresp == 2'b10 |-> s_axi_rdata == 32'd0)
+  else $error("read refused with SLVERR returns nonzero data");
 
   a_handshake_known :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -2,7 +2,9 @@
 // hce_cir_top_bind.sv  Binds the port checker of the CIR top
 // ============================================================================
 
-bind hce_cir_top hce_cir_top_checker u_top_checker (
+bind hce_cir_top hce_axi_checker #(
+    .RAM_READS(1'b0)
+) u_axi_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .s_axi_awaddr (s_axi_awaddr),

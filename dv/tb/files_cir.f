@@ -24,7 +24,7 @@ dv/checkers/hce_cir_detect_checker.sv
 dv/checkers/hce_cir_detect_bind.sv
 dv/checkers/hce_cir_stamp_checker.sv
 dv/checkers/hce_cir_stamp_bind.sv
-dv/checkers/hce_cir_top_checker.sv
+dv/checkers/hce_axi_checker.sv
 dv/checkers/hce_cir_top_bind.sv
 
 dv/model/hce_cir_model.c
