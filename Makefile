@@ -42,8 +42,9 @@ CHECK_STEPS := lint elab model-selftest unit test-top test-array accuracy latenc
 CHECK_BUILD := $(BUILD)/check
 
 # Start order, longest first, so that the short steps fill the slots behind
-# the long ones
-CHECK_ORDER := mutants coverage formal test-top test-array accuracy noise-stats lint latency unit \
+# the long ones. Coverage leads because its build alone holds a slot for
+# minutes before any of its runs can start.
+CHECK_ORDER := coverage mutants formal test-top test-array accuracy noise-stats lint latency unit \
                model-selftest elab
 CHECK_ORDER += $(filter-out $(CHECK_ORDER),$(CHECK_STEPS))
 
