@@ -26,8 +26,9 @@ COV_FLAGS     := --main --exe --timing --assert --coverage-line --coverage-user 
                  --timescale 1ps/1ps --output-split-cfuncs 1000 -DHCE_SIM \
                  dv/coverage/waivers.vlt
 
-# These unit testbenches build without C++ optimization, which takes a
-# minute or more off each build and adds seconds to its run
+# These unit testbenches build without C++ optimization, because their C++
+# compile takes far longer than their run, and the time it saves exceeds
+# what the slower run costs (about a minute less for the tap controller)
 COV_PLAIN_UNITS := tap_ctrl farrow_bank regs
 COV_PLAIN_OPT    = OPT_FAST=-O0 OPT_GLOBAL=-O0
 
@@ -55,8 +56,8 @@ COV_UNITS      = tap_ctrl $(filter-out tap_ctrl,$(UNITS))
 COV_TARGETS    = $(addprefix cov-top-,$(COV_ORDER)) $(addprefix cov-unit-,$(COV_UNITS))
 
 # Coverage runs that take a shorter length of their test with every check
-# kept. The power figures come from the simulator's full-length runs, and
-# lines, branches and cover points reach the same counts in a quarter of it.
+# kept. The power figures come from the simulator's full-length runs, and a
+# quarter of the length reaches the same lines, branches and cover points.
 COV_ARGS_noise_power := +NOISE_CLOCKS=32768
 
 # The pattern targets stay off .PHONY, where make would not search rules for
