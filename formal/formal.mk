@@ -4,7 +4,8 @@
 
 SBY          ?= sby
 FORMAL_BUILD ?= build/formal
-FORMAL_TASKS ?= local fetch group fields host bmc cover
+# Longest first, as they wait for job slots in this order
+FORMAL_TASKS ?= bmc cover local host fields group fetch
 
 .PHONY: formal
 
