@@ -170,8 +170,8 @@ slots, and a single top-level test is `make top-<name>` or
 quarter of its length, with windows of 32,768 output clocks at 3.0 LSB rms
 and 8,192 at 300 and 6,000 LSB rms (`+NOISE_CLOCKS=32768`), and keeps every
 check. It reaches the same lines, branches and cover points as the full
-run, and its noise power figures are measured by `make top-noise_power` at
-full length. `make synth`, `make pnr` and `make gate-<test>` (after
+run, and the noise power figures come from the full-length simulator runs
+(`make top-noise_power`, `make array-noise_power`). `make synth`, `make pnr` and `make gate-<test>` (after
 `make synth`) run outside CI, and tools/README.rst gives their settings. The
 tests need the simulator, Verilator, slang, Python 3 with NumPy and SciPy,
 and Yosys with SymbiYosys and eqy.
