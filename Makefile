@@ -47,9 +47,10 @@ CHECK_STEPS := lint elab model-selftest cir-model-selftest cir-crosscheck cir-ph
 CHECK_BUILD := $(BUILD)/check
 
 # Start order, longest first, so that the short steps fill the slots behind
-# the long ones
-CHECK_ORDER := mutants coverage formal test-top test-array test-cir accuracy noise-stats lint latency unit \
-               model-selftest cir-model-selftest cir-crosscheck cir-physical elab
+# the long ones. Coverage leads because its build alone holds a slot for
+# minutes before any of its runs can start.
+CHECK_ORDER := coverage mutants formal test-top test-array test-cir accuracy noise-stats lint latency \
+               unit model-selftest cir-model-selftest cir-crosscheck cir-physical elab
 CHECK_ORDER += $(filter-out $(CHECK_ORDER),$(CHECK_STEPS))
 
 # Every step runs beside the others on the JOBS slots, and writes its log to
