@@ -156,6 +156,17 @@ def line_ranges(text):
     return relative, lines, test
 
 
+def given_ids(existing):
+    """Ids of the rows in the table and of every row its history has held,
+    so that the id of a row that left is not given again."""
+    ids = {int(row.split("\t")[0][1:]) for row in existing}
+    history = subprocess.run(
+        ["git", "log", "-p", "--format=", "--", str(TABLE.relative_to(ROOT))],
+        cwd=ROOT, check=True, capture_output=True, text=True).stdout
+    ids.update(int(found) for found in re.findall(r"^[+-]M(\d+)\t", history, re.M))
+    return ids
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, required=True)
@@ -197,7 +208,7 @@ def main():
     picked = control[:take_control] + data[:take_data]
 
     # Removed rows leave gaps, and their ids are never given again
-    next_id = max((int(row.split("\t")[0][1:]) for row in existing), default=0) + 1
+    next_id = max(given_ids(existing), default=0) + 1
     rows = []
     for item in picked:
         relative, number, name, test = item.split(":")
