@@ -83,7 +83,7 @@ simulation figures come from the RTL in the simulator.
 | Line and branch coverage of the RTL, both builds' units and the Duplex top | 90 % | 99.3 % of 1,098 lines, 99.8 % of 534 branches, the noise source's constant functions left out (dv/coverage/exclusions.txt) | `make coverage` |
 | Test plan cover points | all hit | 34 of 34 | `make coverage` |
 | Sequencer proofs at small sizes with a host write and read every clock: commit order, atomicity, nothing lost or applied twice, host port decisions | pass | pass: k-induction depth 20, three by PDR, three properties bounded to depth 80, cover reached | `make formal` |
-| Mutants killed or proved equivalent | at least 30 rows, half control, at most 2 waived | 33 rows, 18 in control: 30 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| Mutants killed or proved equivalent | at least 30 rows, half control, at most 2 waived | 43 rows, 23 in control: 38 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack, Duplex, ASAP7 slow corner, 450 MHz | 0 ps | +22.5 ps (timing report), +241 ps (layout estimate), no failing endpoint, clock not relaxed | `make synth` |
 | Worst setup slack, Array, ASAP7 slow corner, 450 MHz | 0 ps | +18.0 ps (timing report), +89 ps (layout estimate), no failing endpoint, clock not relaxed | `make synth SYNTH_BUILD=ARRAY` |
 | Duplex cells, registers and area after synthesis | | 3.48 M cells, 620,989 registers, 684,040 um2, 592 macros | `make synth` |
