@@ -14,6 +14,11 @@ rtl/hce_seq.v
 rtl/hce_host.v
 rtl/hce_tap_pipe.v
 rtl/hce_tap_split_add.v
+rtl/hce_tap_steps.v
+rtl/hce_tap_restart.v
+rtl/hce_tap_carry_pick.v
+rtl/hce_tap_loop_sums.v
+rtl/hce_tap_lanes.v
 rtl/hce_tap_accum.v
 rtl/hce_tap_nco.v
 rtl/hce_tap_gain.v
