@@ -17,6 +17,7 @@ rtl/hce_seq.v
 rtl/hce_host.v
 rtl/hce_tap_pipe.v
 rtl/hce_tap_split_add.v
+rtl/hce_tap_split_loop.v
 rtl/hce_tap_steps.v
 rtl/hce_tap_restart.v
 rtl/hce_tap_carry_pick.v

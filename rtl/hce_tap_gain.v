@@ -25,7 +25,6 @@ module hce_tap_gain (
   localparam RW = HCE_RAMP_WIDTH;
   localparam FRAC_DROP = AW - GW;
   localparam LW = FRAC_DROP;
-  localparam HW = GW;
   localparam COUNT_WIDTH = HCE_LANE_BITS + 1;
   localparam [COUNT_WIDTH-1:0] ALL_LANES = HCE_LANES;
   localparam ALT_COUNT = HCE_LANES + 1;
@@ -79,11 +78,7 @@ module hce_tap_gain (
   // ==========================================================================
   // The level follows the ramp line at lane 0 of the clock and remain_q
   // counts the samples from there that are still on the ramp. Past the ramp
-  // the gain is the target and the level is not used. The level is held as
-  // two halves, and the high half runs a clock behind the low half with its
-  // carry, so the loop never holds a 32-bit carry chain.
-  reg [LW-1:0] level_low_q;
-  reg [HW-1:0] level_high_q;
+  // the gain is the target and the level is not used.
   reg [AW-1:0] step_q;
   reg [AW-1:0] step3_q;
   reg [GW-1:0] target_q;
@@ -189,63 +184,14 @@ module hce_tap_gain (
       (remain_q[HCE_LANE_BITS-1:0] > commit_lane_early));
   wire [AW-1:0] run_step = load ? rec_step : step_q;
 
-  reg [AW-1:0] loop_step_q;
-  reg loop_target_q;
-  reg [AW-1:0] loop_value_q;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_step_q   <= {AW{1'b0}};
-      loop_target_q <= 1'b0;
+      step_q   <= {AW{1'b0}};
+      step3_q  <= {AW{1'b0}};
+      target_q <= {GW{1'b0}};
+      remain_q <= {RW{1'b0}};
     end else begin
-      loop_step_q   <= load_early ? ramped_steps[commit_lane_early*AW+:AW] : times4(run_step);
-      loop_target_q <= load_early & ~ramped_early;
-    end
-  end
-
-  // Entry of the lanes left after the commit lane, every lane after lane 0
-  always @(posedge clk) begin
-    case (commit_lane_early)
-      2'd0:    loop_value_q <= target_sum_q[HCE_LANES*AW+:AW];
-      2'd1:    loop_value_q <= target_sum_q[(HCE_LANES-1)*AW+:AW];
-      2'd2:    loop_value_q <= target_sum_q[(HCE_LANES-2)*AW+:AW];
-      default: loop_value_q <= target_sum_q[(HCE_LANES-3)*AW+:AW];
-    endcase
-  end
-
-  wire [LW:0] low_sum = {1'b0, level_low_q} + {1'b0, loop_step_q[LW-1:0]};
-  wire [LW-1:0] low_next = loop_target_q ? loop_value_q[LW-1:0] : low_sum[LW-1:0];
-
-  reg [HW-1:0] high_step_q;
-  reg high_target_q;
-  reg high_carry_q;
-  reg [HW-1:0] high_value_q;
-
-  wire [HW-1:0] high_next = high_target_q ? high_value_q :
-      level_high_q + high_step_q + {{(HW - 1) {1'b0}}, high_carry_q};
-
-  always @(posedge clk) begin
-    high_value_q <= loop_value_q[AW-1:LW];
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      level_low_q   <= {LW{1'b0}};
-      level_high_q  <= {HW{1'b0}};
-      high_step_q   <= {HW{1'b0}};
-      high_target_q <= 1'b0;
-      high_carry_q  <= 1'b0;
-      step_q        <= {AW{1'b0}};
-      step3_q       <= {AW{1'b0}};
-      target_q      <= {GW{1'b0}};
-      remain_q      <= {RW{1'b0}};
-    end else begin
-      level_low_q   <= low_next;
-      level_high_q  <= high_next;
-      high_step_q   <= loop_step_q[AW-1:LW];
-      high_target_q <= loop_target_q;
-      high_carry_q  <= low_sum[LW];
-      remain_q      <= remain_next;
+      remain_q <= remain_next;
       if (load) begin
         step_q   <= rec_step;
         step3_q  <= next_step3_q;
@@ -254,11 +200,7 @@ module hce_tap_gain (
     end
   end
 
-  // ==========================================================================
-  // Lane sums and ramp flags, registered at E(m + 24)
-  // ==========================================================================
-  // Each lane sum follows the loop, with the carry of its low half and the
-  // high half of its step registered first. Only the high half is kept.
+  // Lane steps (j, k) in pair order
   wire [PAIR_COUNT*AW-1:0] pair_steps = {
     step3_q,
     step_2_1_q,
@@ -272,8 +214,28 @@ module hce_tap_gain (
     {AW{1'b0}}
   };
 
-  reg [PAIR_COUNT-1:0] pair_carry_s23;
-  reg [PAIR_COUNT*HW-1:0] pair_step_s23;
+  wire [PAIR_COUNT*GW-1:0] pair_s24;
+
+  hce_tap_split_loop #(
+      .WIDTH     (AW),
+      .LOW       (LW),
+      .PAIR_COUNT(PAIR_COUNT)
+  ) u_loop (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .commit_early     (load_early),
+      .commit_lane_early(commit_lane_early),
+      .load_early       (load_early & ~ramped_early),
+      .run_step         (times4(run_step)),
+      .commit_steps     (ramped_steps),
+      .load_values      (target_sum_q[AW+:HCE_LANES*AW]),
+      .pair_steps       (pair_steps),
+      .pair_sums_q      (pair_s24)
+  );
+
+  // ==========================================================================
+  // Lane selects and ramp flags, registered at E(m + 24)
+  // ==========================================================================
   reg [HCE_LANES*GW-1:0] target_sum_s23;
   reg [HCE_LANES*GW-1:0] target_s23;
   reg [HCE_LANES-1:0] new_s23;
@@ -281,7 +243,6 @@ module hce_tap_gain (
   reg [HCE_LANES-1:0] on_ramp_s23;
   reg [HCE_LANE_BITS-1:0] first_s23;
 
-  reg [PAIR_COUNT*GW-1:0] pair_s24;
   reg [HCE_LANES*GW-1:0] target_sum_s24;
   reg [HCE_LANES*GW-1:0] target_s24;
   reg [HCE_LANES-1:0] new_s24;
@@ -298,22 +259,6 @@ module hce_tap_gain (
       default: sel_next = 4'b0111;
     endcase
   end
-
-  genvar pair;
-  generate
-    for (pair = 0; pair < PAIR_COUNT; pair = pair + 1) begin : g_pair
-      wire [AW-1:0] step = pair_steps[pair*AW+:AW];
-      wire [LW:0] low = {1'b0, level_low_q} + {1'b0, step[LW-1:0]};
-      wire unused_low = &{1'b0, low[LW-1:0]};
-      wire [HW-1:0] high_carry = {{(HW - 1) {1'b0}}, pair_carry_s23[pair]};
-
-      always @(posedge clk) begin
-        pair_carry_s23[pair] <= low[LW];
-        pair_step_s23[pair*HW+:HW] <= step[AW-1:LW];
-        pair_s24[pair*HW+:HW] <= level_high_q + pair_step_s23[pair*HW+:HW] + high_carry;
-      end
-    end
-  endgenerate
 
   wire [COUNT_WIDTH-1:0] old_count = lane_count(remain_q);
   wire [COUNT_WIDTH-1:0] new_count = lane_count(rec_ramp);

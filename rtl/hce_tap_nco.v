@@ -24,7 +24,6 @@ module hce_tap_nco (
   localparam ANGLE_WIDTH = HCE_POFFSET_WIDTH;
   localparam FRAC_DROP = PW - ANGLE_WIDTH;
   localparam LW = FRAC_DROP;
-  localparam HW = ANGLE_WIDTH;
   localparam ALT_COUNT = HCE_LANES + 1;
   localparam PAIR_COUNT = 10;
 
@@ -66,12 +65,6 @@ module hce_tap_nco (
   // ==========================================================================
   // Tap state
   // ==========================================================================
-  // The phase is held as two halves, and the high half runs a clock behind
-  // the low half with its carry, so the loop never holds a 32-bit carry
-  // chain. phase_low_q holds P of the clock that phase_high_q reaches a clock
-  // later.
-  reg [LW-1:0] phase_low_q;
-  reg [HW-1:0] phase_high_q;
   reg [PW-1:0] freq_q;
   reg [PW-1:0] freq3_q;
 
@@ -150,79 +143,22 @@ module hce_tap_nco (
   // ==========================================================================
   // Phase loop
   // ==========================================================================
-  // The step and the load of the next clock are chosen a clock ahead from the
-  // early copy of the commit, so the loop holds one sum and one choice.
   wire [HCE_LANES*PW-1:0] commit_steps = {
     commit_step3_q, commit_step2, commit_step1_q, times4(next_freq_q)
   };
   wire [PW-1:0] run_freq = commit ? next_freq_q : freq_q;
 
-  reg [PW-1:0] loop_step_q;
-  reg loop_load_q;
-  reg [PW-1:0] loop_value_q;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_step_q <= {PW{1'b0}};
-      loop_load_q <= 1'b0;
-    end else begin
-      loop_step_q <= commit_early ? commit_steps[commit_lane_early*PW+:PW] : times4(run_freq);
-      loop_load_q <= commit_early & rec_load_phase;
+      freq_q  <= {PW{1'b0}};
+      freq3_q <= {PW{1'b0}};
+    end else if (commit) begin
+      freq_q  <= next_freq_q;
+      freq3_q <= next_freq3_q;
     end
   end
 
-  // Entry of the lanes left after the commit lane, every lane after lane 0
-  always @(posedge clk) begin
-    case (commit_lane_early)
-      2'd0:    loop_value_q <= load_q[HCE_LANES*PW+:PW];
-      2'd1:    loop_value_q <= load_q[(HCE_LANES-1)*PW+:PW];
-      2'd2:    loop_value_q <= load_q[(HCE_LANES-2)*PW+:PW];
-      default: loop_value_q <= load_q[(HCE_LANES-3)*PW+:PW];
-    endcase
-  end
-
-  wire [LW:0] low_sum = {1'b0, phase_low_q} + {1'b0, loop_step_q[LW-1:0]};
-  wire [LW-1:0] low_next = loop_load_q ? loop_value_q[LW-1:0] : low_sum[LW-1:0];
-
-  reg [HW-1:0] high_step_q;
-  reg high_load_q;
-  reg high_carry_q;
-  reg [HW-1:0] high_value_q;
-
-  wire [HW-1:0] high_next = high_load_q ? high_value_q :
-      phase_high_q + high_step_q + {{(HW - 1) {1'b0}}, high_carry_q};
-
-  always @(posedge clk) begin
-    high_value_q <= loop_value_q[PW-1:LW];
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phase_low_q  <= {LW{1'b0}};
-      phase_high_q <= {HW{1'b0}};
-      high_step_q  <= {HW{1'b0}};
-      high_load_q  <= 1'b0;
-      high_carry_q <= 1'b0;
-      freq_q       <= {PW{1'b0}};
-      freq3_q      <= {PW{1'b0}};
-    end else begin
-      phase_low_q  <= low_next;
-      phase_high_q <= high_next;
-      high_step_q  <= loop_step_q[PW-1:LW];
-      high_load_q  <= loop_load_q;
-      high_carry_q <= low_sum[LW];
-      if (commit) begin
-        freq_q  <= next_freq_q;
-        freq3_q <= next_freq3_q;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Lane sums, registered at E(m + 24)
-  // ==========================================================================
-  // Each lane sum follows the loop, with the carry of its low half and the
-  // high half of its step registered first. Only the high half is kept.
+  // Lane steps (j, k) in pair order
   wire [PAIR_COUNT*PW-1:0] pair_steps = {
     freq3_q,
     step_2_1_q,
@@ -236,14 +172,33 @@ module hce_tap_nco (
     {PW{1'b0}}
   };
 
-  reg [PAIR_COUNT-1:0] pair_carry_s23;
-  reg [PAIR_COUNT*HW-1:0] pair_step_s23;
+  wire [PAIR_COUNT*ANGLE_WIDTH-1:0] pair_s24;
+
+  hce_tap_split_loop #(
+      .WIDTH     (PW),
+      .LOW       (LW),
+      .PAIR_COUNT(PAIR_COUNT)
+  ) u_loop (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .commit_early     (commit_early),
+      .commit_lane_early(commit_lane_early),
+      .load_early       (commit_early & rec_load_phase),
+      .run_step         (times4(run_freq)),
+      .commit_steps     (commit_steps),
+      .load_values      (load_q[PW+:HCE_LANES*PW]),
+      .pair_steps       (pair_steps),
+      .pair_sums_q      (pair_s24)
+  );
+
+  // ==========================================================================
+  // Lane selects, registered at E(m + 24)
+  // ==========================================================================
   reg [HCE_LANES*ANGLE_WIDTH-1:0] load_s23;
   reg [HCE_LANES-1:0] new_s23;
   reg [HCE_LANES-1:0] load_sel_s23;
   reg [HCE_LANE_BITS-1:0] first_s23;
 
-  reg [PAIR_COUNT*ANGLE_WIDTH-1:0] pair_s24;
   reg [HCE_LANES*ANGLE_WIDTH-1:0] load_s24;
   reg [HCE_LANES-1:0] new_s24;
   reg [HCE_LANES-1:0] load_sel_s24;
@@ -258,22 +213,6 @@ module hce_tap_nco (
       default: sel_next = 4'b0111;
     endcase
   end
-
-  genvar pair;
-  generate
-    for (pair = 0; pair < PAIR_COUNT; pair = pair + 1) begin : g_pair
-      wire [PW-1:0] step = pair_steps[pair*PW+:PW];
-      wire [LW:0] low = {1'b0, phase_low_q} + {1'b0, step[LW-1:0]};
-      wire unused_low = &{1'b0, low[LW-1:0]};
-      wire [HW-1:0] high_carry = {{(HW - 1) {1'b0}}, pair_carry_s23[pair]};
-
-      always @(posedge clk) begin
-        pair_carry_s23[pair] <= low[LW];
-        pair_step_s23[pair*HW+:HW] <= step[PW-1:LW];
-        pair_s24[pair*HW+:HW] <= phase_high_q + pair_step_s23[pair*HW+:HW] + high_carry;
-      end
-    end
-  endgenerate
 
   genvar lane;
   generate
