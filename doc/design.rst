@@ -266,6 +266,35 @@ the block position of the oldest window sample ``w(W - 1)``, so ``w(i)`` sits
 at position ``offset + W - 1 - i``. ``tc_coef`` is the 18-bit cI in the low
 half and cQ in the high half.
 
+Each tap is one instance of hce_tap_accum (delay path), hce_tap_window
+(block row and window offsets) and hce_tap_coef (coefficient path). The
+modules of the delay and coefficient paths are listed in the following table.
+
+====================  ==========================================================
+Module                Contents
+====================  ==========================================================
+hce_tap_accum         accumulator A and the selects that close its loop, Array
+                      offsets of the pending record
+hce_tap_steps         rates R and R', multiples of R, and every step sum of the
+                      accumulator as one named hce_tap_split_add
+hce_tap_restart       D + d R' after a load and the bound plus d R' after a
+                      restart, for d = 0 to 8
+hce_tap_loop_sums     the 22 two-clock sums from A(m - 1) of the loop, the
+                      clamp predictions and the ten lane sums
+hce_tap_carry_pick    middle part and upper step for both low carries, picked
+                      by the registered carry, for the loop sums and the old
+                      lanes of the clock after a commit
+hce_tap_lanes         lane sums at E(m + 3), lane delays at E(m + 4), integer
+                      delay and fraction at E(m + 5)
+hce_tap_split_add     two-clock add, low half first
+hce_tap_coef          record queue, NCO, two gain ramps, and hce_tap_rotate for
+                      every output and lane
+hce_tap_nco           NCO steps, loads and lane phases
+hce_tap_gain          gain ramp steps, ramp count, ramp flags and lane gains
+hce_tap_split_loop    loop held as two halves with its load, and its ten lane
+                      sums, for the NCO and both gain ramps
+====================  ==========================================================
+
 The single-cycle loops are the delay accumulator, the NCO and the gain ramp.
 The commit clock may use values precomputed while the commit is pending, and
 the result must equal the interface specification in every case, including a

@@ -161,7 +161,6 @@ module hce_tap_steps (
   wire [        SW-1:0] after_lane_step_3_3_q;
 
   // Multiples of R'
-  // 7 R' is 8 R' + 1 - (R' + 1), the low bit of 8 R' being free
   hce_tap_split_add #(
       .WIDTH(SW)
   ) u_next_rate3 (
@@ -189,6 +188,7 @@ module hce_tap_steps (
       .add_sum_q(next_rate6_q)
   );
 
+  // 7 R' is 8 R' + 1 - (R' + 1), the low bit of 8 R' being free
   hce_tap_split_add #(
       .WIDTH(SW)
   ) u_next_rate7 (
@@ -503,7 +503,7 @@ module hce_tap_steps (
     rate_wide4
   };
 
-  // W(j, k) for j = 0 to 3, each for k = 0 to 3
+  // W(j, k) grouped by lane k, each group by commit lane j
   assign after_lane_steps = {
     after_lane_step_3_3_q,
     after_lane_step_2_3_q,
