@@ -92,7 +92,7 @@ module hce_tap_carry_pick #(
   endgenerate
 
   // The first register is reset only where the caller needs it, so both
-  // forms register one packed word
+  // forms register one packed word.
   localparam STATE_WIDTH = 2 * MIDDLE + 9;
 
   wire [STATE_WIDTH-1:0] state = {
