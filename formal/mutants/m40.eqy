@@ -8,7 +8,7 @@
 # same text on both sides, so both are cut to the input cone of that register.
 
 [gold]
-read_verilog -sv -I ../../rtl/include ../../rtl/hce_tap_split_add.v ../../rtl/hce_tap_accum.v
+read_verilog -sv -I ../../rtl/include ../../rtl/hce_tap_split_add.v ../../rtl/hce_tap_steps.v ../../rtl/hce_tap_restart.v ../../rtl/hce_tap_carry_pick.v ../../rtl/hce_tap_loop_sums.v ../../rtl/hce_tap_lanes.v ../../rtl/hce_tap_accum.v
 chparam -set OUTPUTS 2 hce_tap_accum
 prep -top hce_tap_accum
 flatten
@@ -20,7 +20,7 @@ expose w:offset_load_q
 opt_clean
 
 [gate]
-read_verilog -sv -I ../../rtl/include ../../rtl/hce_tap_split_add.v ../../build/mutants/M40/rtl/hce_tap_accum.v
+read_verilog -sv -I ../../rtl/include ../../rtl/hce_tap_split_add.v ../../rtl/hce_tap_steps.v ../../rtl/hce_tap_restart.v ../../rtl/hce_tap_carry_pick.v ../../rtl/hce_tap_loop_sums.v ../../rtl/hce_tap_lanes.v ../../build/mutants/M40/rtl/hce_tap_accum.v
 chparam -set OUTPUTS 2 hce_tap_accum
 prep -top hce_tap_accum
 flatten
