@@ -94,3 +94,8 @@ $(addprefix cir-,$(CIR_TESTS)): cir-%: $(CIR_SIM_F) cir-model-built
 	@$(call cir_command,$*.1)
 	@$(call cir_passed,$*.1) || (tail -20 $(CIR_BUILD)/$*.1.log; exit 1)
 	@echo "cir $* passed"
+
+# Elaboration of the testbench alone, for the mutant runs
+$(addprefix elab-cir-,$(CIR_TESTS)): elab-cir-%: $(CIR_SIM_F)
+	@mkdir -p $(CIR_BUILD)
+	@$(SIM_ELAB) -f $(CIR_SIM_F) --top $(CIR_BENCH) $(SIM_DEFINES) > $(CIR_BUILD)/elab.log 2>&1
