@@ -18,6 +18,7 @@ continue from the highest id in the table.
 """
 
 import argparse
+import hashlib
 import pathlib
 import re
 import subprocess
@@ -130,9 +131,12 @@ def candidates(path, lines=None):
 
 
 def shuffled(items, seed):
-    source = subprocess.run(
-        ["bash", "-c", f"yes {seed} | head -c 65536"],
-        check=True, capture_output=True).stdout
+    """Shuffles with shuf, its random bytes a SHA-256 stream of the seed.
+    The repeated ASCII digits of the seed leave most bits of every byte
+    fixed, which kept the shuffle close to the pool's own order, so the
+    units listed first took nearly every row."""
+    source = b"".join(hashlib.sha256(f"{seed}:{block}".encode()).digest()
+                      for block in range(2048))
     source_file = ROOT / "build" / "mutants" / "shuf.seed"
     source_file.parent.mkdir(parents=True, exist_ok=True)
     source_file.write_bytes(source)
