@@ -1,5 +1,11 @@
 # Hernani-CE
 
+This repository holds release 1.0 of the Hernani-CE channel emulator and its
+first companion block, the CIR accumulator. Both are written in
+Verilog-2005 for ASAP7 at 450 MHz, with one clock domain each.
+
+## Channel emulator
+
 Hernani-CE is a 12-tap complex-baseband channel emulator for ultra-wideband
 ranging radios. It takes four complex 12-bit samples per clock from an ADC
 bus, passes them through 12 taps, each with its own Farrow fractional delay of
@@ -30,7 +36,7 @@ phase offset for each output.
             +---------------------------------------------------------------+
 ```
 
-## Features
+### Features
 
 The following features are built and tested:
 
@@ -56,7 +62,7 @@ The following features are built and tested:
 - 64-bit sample count, trigger timestamp, sticky status and interrupt, and
   a fixed latency of 34 clocks in the LATENCY register.
 
-## Measured results
+### Measured results
 
 Every figure below was measured by the make target named beside it. The
 simulation figures come from the RTL in the simulator.
@@ -84,29 +90,27 @@ simulation figures come from the RTL in the simulator.
 | Test plan cover points | all hit | 34 of 34 | `make coverage` |
 | Sequencer proofs at small sizes with a host write and read every clock: commit order, atomicity, nothing lost or applied twice, host port decisions | pass | pass: k-induction depth 20, three by PDR, three properties bounded to depth 80, cover reached | `make formal` |
 | Mutants killed or proved equivalent | at least 30 rows, half control, at most 2 waived | 43 rows, 23 in control: 38 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Worst setup slack, Duplex, ASAP7 slow corner, 450 MHz | 0 ps | +22.5 ps (timing report), +241 ps (layout estimate), no failing endpoint, clock not relaxed | `make synth` |
-| Worst setup slack, Array, ASAP7 slow corner, 450 MHz | 0 ps | +18.0 ps (timing report), +89 ps (layout estimate), no failing endpoint, clock not relaxed | `make synth SYNTH_BUILD=ARRAY` |
-| Duplex cells, registers and area after synthesis | | 3.48 M cells, 620,989 registers, 684,040 um2, 592 macros | `make synth` |
-| Array cells, registers and area after synthesis | | 3.54 M cells, 600,959 registers, 610,615 um2, 304 macros | `make synth SYNTH_BUILD=ARRAY` |
+| Worst setup slack, Duplex, ASAP7 slow corner, 450 MHz | 0 ps | +95.0 ps (timing report), +237 ps (layout estimate), no failing endpoint, clock not relaxed | `make synth` |
+| Worst setup slack, Array, ASAP7 slow corner, 450 MHz | 0 ps | +30.7 ps (timing report), +89 ps (layout estimate), no failing endpoint, clock not relaxed | `make synth SYNTH_BUILD=ARRAY` |
+| Duplex cells, registers and area after synthesis | | 3.47 M cells, 620,989 registers, 683,884 um2, 592 macros | `make synth` |
+| Array cells, registers and area after synthesis | | 3.54 M cells, 600,950 registers, 610,419 um2, 304 macros | `make synth SYNTH_BUILD=ARRAY` |
 | Full-size Duplex netlist, started from X, single_tap against the reference model | pass, control outputs known after reset | pass, 5,264 DAC words, AXI valids and readys and irq known | `make synth`, then `make gate-single_tap` |
 
 The worst setup slack of each unit in the full-size synthesis (timing
 report, ps) is listed in the following table. Both builds were synthesized at
-high effort with the clock not relaxed. The Array run was made before the
-last sequencer change (one register that marks the four clocks after a start,
-see doc/design.rst, hce_seq), and was not repeated.
+high effort with the clock not relaxed, from the RTL of this release.
 
 | Unit | Duplex cells | Duplex worst | Duplex failing endpoints | Array cells | Array worst | Array failing endpoints |
 |---|---|---|---|---|---|---|
-| Host module (register unit and sequencer) | 51,383 | +255.4 | 0 | 50,671 | +376.2 | 0 |
-| Tap controller | 634,443 | +22.5 | 0 | 906,286 | +18.0 | 0 |
-| Delay memory (each) | 188,327 | +522.6 | 0 | 185,475 | +544.4 | 0 |
-| Farrow bank (Duplex: one, two inputs; Array: each) | 1,771,302 | +275.6 | 0 | 878,492 | +275.6 | 0 |
-| Combiner (each) | 209,766 | +389.3 | 0 | 209,746 | +389.4 | 0 |
-| Noise source (worse of two) | 111,916 | +190.5 | 0 | 112,403 | +190.5 | 0 |
+| Host module (register unit and sequencer) | 51,515 | +248.4 | 0 | 50,595 | +343.9 | 0 |
+| Tap controller | 632,028 | +95.0 | 0 | 905,852 | +30.7 | 0 |
+| Delay memory (each) | 188,327 | +522.6 | 0 | 185,353 | +599.2 | 0 |
+| Farrow bank (Duplex: one, two inputs; Array: each) | 1,769,293 | +270.8 | 0 | 878,492 | +275.6 | 0 |
+| Combiner (each) | 209,766 | +389.3 | 0 | 209,750 | +389.4 | 0 |
+| Noise source (worse of two) | 111,447 | +190.5 | 0 | 111,492 | +190.5 | 0 |
 
 The worst path of both builds is the first clock of the delay accumulator's
-two-clock sum (the rate into the low 24 bits, `g_far[5].low_q`), which
+two-clock sum (the rate into the low 24 bits, `u_loop_sums.g_far[5].low_q`), which
 synthesis builds as a ripple adder.
 
 Each unit, or a slice of it where the unit is past the size of one run, was
@@ -114,32 +118,98 @@ laid out alone under `syn/hce_unit.sdc` at 450 MHz, with separate minimum and
 maximum delays on every port, and timed at the slow (WC) and fast (BC)
 corners after routing. The results, from `make pnr-<unit>` and
 `pnr/report.py`, are listed in the following table. Every routed netlist was
-proved equal to its RTL by the equivalence checker. The host module was laid
-out before the register that marks the four clocks after a start was added.
-The combiner was laid out before the carry-save module was rebuilt as one
-instance per level, which leaves its logic as it was (the three combiner
-modules that use it were proved equal, old against new, by Yosys's
-equivalence pass outside the make targets), and it was not laid out again.
+proved equal to its RTL by the equivalence checker. The host module, the
+combiner and the tap slice were laid out from the RTL of this release, and
+the delay memory, the Farrow lane and noise source 0 from the RTL of the
+previous landing, whose modules this release leaves unchanged.
 
 | Unit laid out | Cells | Macros | WC setup / hold ps | BC setup / hold ps | Reset recovery / removal ps (WC; BC) | Router DRC | Nets routed | Equivalent |
 |---|---|---|---|---|---|---|---|---|
 | Register unit and sequencer (hce_host), whole | 69,032 | 16 | 696 / 49 | 1,103 / 7 | 745 / 265; 1,348 / 120 | 0 | 70,621 of 70,621 | yes |
-| Tap controller, one tap | 63,519 | 0 | 677 / 41 | 1,363 / 3 | 1,188 / 153; 1,571 / 61 | 0 | 71,069 of 71,069 | yes |
+| Tap controller, one tap | 62,941 | 0 | 662 / 32 | 1,334 / 1 | 1,263 / 132; 1,596 / 60 | 0 | 70,491 of 70,491 | yes |
 | Delay memory, head and one of 12 replicas | 31,945 | 24 | 992 / 46 | 1,424 / 5 | 1,424 / 173; 1,673 / 70 | 0 | 33,623 of 33,623 | yes |
 | Farrow bank, one two-input lane of 48 | 50,931 | 0 | 583 / 41 | 1,308 / 4 | no reset | 0 | 65,822 of 65,822 | yes |
 | Combiner, whole | 276,218 | 0 | 482 / 56 | 1,344 / 10 | 1,142 / 140; 1,534 / 50 | 0 | 346,956 of 346,956 | yes |
 | Noise source 0, whole | 124,871 | 0 | 382 / 46 | 1,315 / 4 | 1,083 / 201; 1,499 / 97 | 0 | 149,634 of 149,634 | yes |
 
+## CIR accumulator
+
+The CIR accumulator is the first companion block, a UWB receiver's channel
+estimator that is usable on its own. It adds the received preamble
+coherently over up to 4,096 symbols at four samples per clock, correlates the
+accumulated symbol with a ternary code of up to 127 entries to give the
+channel impulse response, finds the first path by a leading-edge search back
+from the strongest path and stamps the edge with a 64-bit sample time and a
+16-bit fraction. It takes the emulator's ADC bus format and shares its AXI
+front end, timebase, RAM wrapper, synchronizers and carry-save tree. Its top
+is `hce_cir_top` with the file list `rtl/hce_cir.f`.
+
+```
+            +------------------------------------------------------------------+
+ adc ------>| accumulation --> correlator --> CIR memory --> detector --> stamp |
+            | (input reg,       (4 lanes x     (512 x 4      (scale, power,  (divider,
+            |  512 x 4 lanes,    127 taps,      lanes)        peak, noise,    edge,
+            |  read-add-write)   scale OR)        ^           threshold,      timestamp)
+            |       ^               ^             | CIR read   edge pass)        |
+            |       +------- run control (start modes, check, snapshot, --------+
+            |                 timeline, phases, abort)                           |
+ AXI4-Lite->| AXI front end --> registers, timebase, trigger, status, results   |
+ trigger -->|                                                                    |--> irq
+            +------------------------------------------------------------------+
+```
+
+### Features
+
+The following features are built and tested:
+
+- Accumulation of N = 1 to 4,096 symbols of P = 64 to 2,048 samples at
+  four samples per clock with no stall, the first symbol written without a
+  read.
+- Correlation with a ternary code of K = 1 to 127 entries at a pulse
+  spacing of S = 1 to 16 bus words, in four lanes of 127-tap transposed
+  filters read in residue-group order.
+- Scale to 18 bits, power, peak with the lowest index on ties, noise mean
+  over a cyclic window of 2^NL taps, threshold from a noise factor and a
+  peak factor, and a fixed-length leading-edge pass of W up to
+  min(1,023, P / 2) taps.
+- Edge fraction by a 16-step restoring divider and a 64.16 timestamp.
+- Starts now, at a programmed sample time or at the trigger, refused with
+  BUSY, CONFIG or LATE on the state that every earlier write leaves, and an
+  abort from every phase.
+- DONE a fixed number of clocks after the last accumulated sample, set by K,
+  S and W only.
+- CIR read window of 2,048 entries at the register read latency, served only
+  with a valid result.
+
+### Measured results
+
+Every figure below was measured by the make target named beside it.
+
+| Quantity | Target | Measured | Make target |
+|---|---|---|---|
+| Top-level runs, every response, read, result register and CIR word compared with the reference model | all pass | 55 of 55 | `make test-cir` |
+| DONE after the clock that carries the last accumulated sample | at most 2,048 clocks, as the specification's formula | 1,944 clocks at most (K = 32, S = 16, W = 1,023), 19 settings, every one equal to the formula | `make cir-done-time` |
+| Reference model against the independent NumPy model, every result and CIR entry | 0 mismatches | 102 configurations, 0 mismatches | `make cir-crosscheck` |
+| Single path at 16 fractional delays, m-sequences of 31 and 127 at two samples per chip (P = 992, 1,016), N = 32, SNR 20 dB | first path at the right tap, edge position increasing with the delay | pass, spread of edge position minus delay 0.507 and 0.502 samples | `make cir-physical` |
+| Two paths, first path 6 and 12 dB weaker than a path 3 to 6 samples later | edge at the first path | pass, 16 runs each, both codes | `make cir-physical` |
+| Correlator, accumulation, detector and stamp against behavioural models of the specification | all pass | pass | `make unit-cir_corr`, `make unit-cir_detect` |
+| Mutants of the block's own units | 30 rows, half control, killed or proved equivalent | 30 rows (M71 to M100), 15 in control: 26 killed, 4 proved equivalent, none waived | `make mutants` |
+| Worst setup slack, ASAP7 slow corner, 450 MHz | 0 ps | +33.2 ps (timing report), +81 ps (layout estimate), no failing endpoint, clock not relaxed | `make synth SYNTH_BUILD=CIR` |
+| Cells, registers and area after synthesis | | 162,838 cells, 44,283 registers, 35,020 um2, 28 macros | `make synth SYNTH_BUILD=CIR` |
+
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Thin setup margins at full size | Both builds meet 450 MHz at full size, but by +22.5 ps (Duplex) and +18.0 ps (Array) in the timing report (`make synth`), and no build was laid out whole. The paths nearest the clock, found in the full-size and unit runs, are the first clock of the delay accumulator's two-clock sum (a 24-bit ripple add from the rate register), the sequencer's apply lane, which fans out to every tap's commit selects in one clock (+269 ps at the border of the one-tap slice), the staging-set clear of the host module, which fans out to 6,144 staging bits (+325 ps in the unit), and the noise transform's stage-6 add (+276 ps in the unit). The upper 32-bit increments of the timebase counters are 29 to 32 logic levels deep, though about 530 ps from the clock in the unit run. |
-| Layout at reduced sizes | The tap controller, delay memory and Farrow bank were laid out as one slice each, noise source 1 was not laid out (it differs from source 0 only in its addend), and no build was laid out whole. The combiner meets timing only with repair margins of 40 ps setup and 15 ps hold set for it alone in `pnr/units.mk`. Hold slack at BC is 3 to 10 ps on every unit. The host module's layout row is from the RTL before its last change (one register), and the combiner's from the carry-save module before its rebuild, which gives the same logic. |
+| Thin setup margins at full size | Both builds meet 450 MHz at full size, by +95.0 ps (Duplex) and +30.7 ps (Array) in the timing report (`make synth`), and no build was laid out whole. The paths nearest the clock, found in the full-size and unit runs, are the first clock of the delay accumulator's two-clock sum (a 24-bit ripple add from the rate register), the sequencer's apply lane, which fans out to every tap's commit selects in one clock (+269 ps at the border of the one-tap slice), the staging-set clear of the host module, which fans out to 6,144 staging bits (+325 ps in the unit), and the noise transform's stage-6 add (+276 ps in the unit). The upper 32-bit increments of the timebase counters are 29 to 32 logic levels deep, though about 530 ps from the clock in the unit run. |
+| Layout at reduced sizes | The tap controller, delay memory and Farrow bank were laid out as one slice each, noise source 1 was not laid out (it differs from source 0 only in its addend), and no build was laid out whole. The combiner meets timing only with repair margins of 40 ps setup and 15 ps hold set for it alone in `pnr/units.mk`. Hold slack at BC is 1 to 10 ps on every unit (1 ps on the tap slice). |
 | Three sequencer properties bounded | That the drain after a stop ends inside the 15-clock hold, that a cancel drops only a host commit, and that no host write shares a bank with the fetch are proved to depth 80 only, and the local and fetch proofs assume them. The unbounded proof that a group reaches the pending set in time (task time of `formal/hce_seq.sby`) did not finish in 20 minutes and is not in CI. Two attempts at k-induction to depth 20 with invariants over the pending set, playback state, bank ownership, fetch state and stop hold passed the base case to depth 20, but induction failed on the lateness limit of the fetch after a start (first attempt: the first fetch waiting for its bank, second: the limit taken from the start time), and each run took about 15 minutes beside other jobs. The invariants run in simulation as assertions of the sequencer checker. |
 | One sequencer branch not covered | 143 of 144 sequencer branches are hit (`make coverage`). |
 | Mutants M12 and M32 waived | Reset values that no reachable state reads (dv/mutants/waivers.tsv). |
-| Full-size synthesis needs about 16 GB | The Duplex run took 32 minutes on 6 threads with a peak of 16.0 GB, and the Array run 16 minutes with 7.9 GB (`make synth`). A run beside other large jobs on a 24 GB machine was killed for lack of memory. |
+| Full-size synthesis needs about 16 GB | The Duplex run of this release took 15 minutes on 8 threads with a peak near 16 GB, and the Array run 21 minutes on 6 threads beside other jobs with 8.6 GB (`make synth`). A Duplex run beside other large jobs on a 24 GB machine was killed for lack of memory, here as in earlier work. |
+| CIR accumulator not yet covered, proved or laid out | Its line and branch coverage, formal proofs and layout are not made yet. Its units run under bound checkers in every CIR run, and its full-size synthesis is listed above. |
+| CIR detector margin | The CIR accumulator meets 450 MHz by +33.2 ps in the timing report (`make synth SYNTH_BUILD=CIR`), on the detector's power add. The stamp's 36-bit operand subtracts missed by 31 ps in an earlier run of the whole block and are now formed in two halves. |
+| CIR edge fraction is linear in power | The fraction g interpolates linearly between the powers of two taps, as specified. On the Gaussian pulse of `make cir-physical` the edge position lies 1.75 to 2.26 samples before the pulse peak, depending on the fractional delay, so it increases with the delay but its spread over one sample is 0.5 sample (about 280 ps at 1.8 GS/s). |
 
 ## Documents
 
@@ -147,31 +217,39 @@ equivalence pass outside the make targets), and it was not laid out again.
 |---|---|
 | doc/interface.rst | Ports, timeline, arithmetic, registers, commits, playback, reset, noise |
 | doc/design.rst | Units and the contracts between them |
-| doc/design_review.rst | Review findings, fixes and the tests that cover them |
+| doc/design_review.rst | Review findings, fixes and the tests that cover them, both blocks |
 | sw/hce_regs.h | Register header for software |
+| doc/cir_interface.rst | CIR accumulator: ports, timeline, arithmetic, registers, reset |
+| doc/cir_design.rst | CIR accumulator: units, timeline and the contracts between them |
+| sw/hce_cir_regs.h | CIR accumulator register header for software |
 | tools/README.rst | The team tools, their versions and the step each one runs |
 
 ## Running
 
-`make check` runs lint and the elaboration check on both builds, the
-reference model's self-test, the unit tests, the Duplex and Array top-level
-tests, the accuracy, latency and noise measurements, line and branch
-coverage, the formal proofs of the sequencer and the mutants. It is the
+`make check` runs lint and the elaboration check on both builds and the CIR
+accumulator, the self-tests of both reference models, the cross-check of the
+CIR model against the NumPy model and the CIR physical cases, the unit
+tests, the Duplex, Array and CIR top-level tests, the accuracy, latency and
+noise measurements, line and branch coverage of the emulator, the formal
+proofs of the sequencer and the mutants of both blocks. It is the
 command that continuous integration runs. The steps run side by side on
 `JOBS` job slots (the number of cores unless set), and each simulation,
 build or proof task waits for a slot of its own. Every step writes its log
 to `build/check`, which is printed when the step ends, and the closing line
 counts the steps that passed. The target fails if any step fails or cannot
 run. Single steps are `make lint`, `make elab`, `make unit`, `make test-top`,
-`make test-array`, `make accuracy`, `make latency`, `make noise-stats`,
-`make coverage`, `make formal` and `make mutants`, which also run on `JOBS`
-slots, and a single top-level test is `make top-<name>` or
-`make array-<name>`. In `make coverage` the `noise_power` test runs at a
+`make test-array`, `make test-cir`, `make accuracy`, `make latency`,
+`make noise-stats`, `make coverage`, `make formal` and `make mutants`, which
+also run on `JOBS` slots, and a single top-level test is `make top-<name>`,
+`make array-<name>` or `make cir-<name>`. `make cir-done-time` measures the
+time to DONE of the CIR accumulator. In `make coverage` the `noise_power` test runs at a
 quarter of its length, with windows of 32,768 output clocks at 3.0 LSB rms
 and 8,192 at 300 and 6,000 LSB rms (`+NOISE_CLOCKS=32768`), and keeps every
 check. It reaches the same lines, branches and cover points as the full
 run, and the noise power figures come from the full-length simulator runs
-(`make top-noise_power`, `make array-noise_power`). `make synth`, `make pnr` and `make gate-<test>` (after
-`make synth`) run outside CI, and tools/README.rst gives their settings. The
+(`make top-noise_power`, `make array-noise_power`). `make synth` (with
+`SYNTH_BUILD=ARRAY` or `SYNTH_BUILD=CIR` for the other tops), `make pnr` and
+`make gate-<test>` (after `make synth`) run outside CI, and tools/README.rst
+gives their settings. The
 tests need the simulator, Verilator, slang, Python 3 with NumPy and SciPy,
 and Yosys with SymbiYosys and eqy.
