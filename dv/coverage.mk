@@ -13,6 +13,9 @@ COV_CASES     := dv/tests/cases/top_tests.txt
 COV_KNOWN     := dv/tests/cases/known_issues.txt
 COV_TOP_FILES := dv/tb/files_duplex.f
 COV_COVER     := dv/checkers/hce_cover.sv
+# The report covers the RTL of the emulator's builds. The CIR accumulator has
+# no coverage run yet.
+COV_LISTS     := rtl/hce_duplex.f rtl/hce_array.f
 COV_MODEL_LIB  = $(abspath $(MODEL_BUILD))
 COV_MAKEFILE  := $(firstword $(MAKEFILE_LIST))
 COV_PARALLEL   = $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(COV_JOBS))
@@ -85,7 +88,8 @@ coverage:
 	  $(COV_MERGE) --annotate $(COV_BUILD)/annotated $(COV_BUILD)/merged.dat \
 	    >> $(COV_BUILD)/merge.log 2>&1 || status=1; \
 	  python3 dv/coverage/report.py $(COV_BUILD)/merged.dat --out $(COV_BUILD) \
-	    --runs $(COV_BUILD)/data --sources $(COV_BUILD)/*/obj/*__ver.d || status=1; \
+	    --runs $(COV_BUILD)/data --sources $(COV_BUILD)/*/obj/*__ver.d \
+	    --lists $(COV_LISTS) || status=1; \
 	else \
 	  echo "no coverage data was written"; status=1; \
 	fi; \

@@ -239,6 +239,17 @@ def add_figures(total, figures):
     return total
 
 
+def list_sources(lists):
+    """The rtl/*.v sources named by the file lists, which set the scope."""
+    names = set()
+    for path in lists:
+        for line in path.read_text(encoding="utf-8").splitlines():
+            word = line.split("//", 1)[0].strip()
+            if word.startswith("rtl/") and word.endswith(".v") and word.count("/") == 1:
+                names.add(word)
+    return sorted(names)
+
+
 def read_built(paths):
     """RTL files that Verilator read, from the dependency files of its builds."""
     built = set()
@@ -373,14 +384,15 @@ def main():
     parser.add_argument("--runs", type=pathlib.Path,
                         help="folder of the data of each run, to name the runs per cover point")
     parser.add_argument("--minimum", type=float, default=90.0)
+    parser.add_argument("--lists", type=pathlib.Path, nargs="+", required=True,
+                        help="file lists whose rtl/*.v sources the report covers")
     args = parser.parse_args()
 
     try:
-        sources = {path.relative_to(ROOT).as_posix():
-                   path.read_text(encoding="utf-8").splitlines()
-                   for path in sorted((ROOT / "rtl").glob("*.v"))}
+        sources = {name: (ROOT / name).read_text(encoding="utf-8").splitlines()
+                   for name in list_sources(args.lists)}
         if not sources:
-            raise ReportError("no rtl/*.v files")
+            raise ReportError("the file lists name no rtl/*.v source")
         entries = read_exclusions(args.exclusions)
         points = merge_scopes(read_points(args.data))
         rtl_points = [point for point in points if point["file"] in sources]
