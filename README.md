@@ -145,17 +145,19 @@ front end, timebase, RAM wrapper, synchronizers and carry-save tree. Its top
 is `hce_cir_top` with the file list `rtl/hce_cir.f`.
 
 ```
-            +------------------------------------------------------------------+
- adc ------>| accumulation --> correlator --> CIR memory --> detector --> stamp |
-            | (input reg,       (4 lanes x     (512 x 4      (scale, power,  (divider,
-            |  512 x 4 lanes,    127 taps,      lanes)        peak, noise,    edge,
-            |  read-add-write)   scale OR)        ^           threshold,      timestamp)
-            |       ^               ^             | CIR read   edge pass)        |
-            |       +------- run control (start modes, check, snapshot, --------+
-            |                 timeline, phases, abort)                           |
- AXI4-Lite->| AXI front end --> registers, timebase, trigger, status, results   |
- trigger -->|                                                                    |--> irq
-            +------------------------------------------------------------------+
+            +--------------------------------------------------------------------------+
+ adc ------>| accumulation ---> correlator ---> CIR memory ---> detector ---> stamp    |
+            | (input reg,       (4 lanes x      (512 words     (scale, power, (divider, |
+            |  512 words x 4,    127 taps,       x 4 lanes)     peak, noise,   edge,    |
+            |  read-add-write)   scale OR)          ^           threshold,     time-    |
+            |       ^                ^              | CIR read   edge pass)     stamp)   |
+            |       |                |              |              ^              ^    |
+            |       +---- run control (start modes, check, snapshot, timeline,   |    |
+            |                  phases, abort) ----------------------+--------------+    |
+            |                        ^                                                 |
+ AXI4-Lite->| AXI front end --> registers, timebase, trigger, status, results          |
+ trigger -->|                                                                          |--> irq
+            +--------------------------------------------------------------------------+
 ```
 
 ### Features
