@@ -420,6 +420,11 @@ module hce_regs_file (
   reg [SW-1:0] status_q;
   reg [HCE_TAPS-1:0] clamp_q;
 
+  // An event of clock k is dropped when the write accepted at k clears it,
+  // because no read sees it and it must not reach irq.
+  wire [SW-1:0] clear_s2 = wp_valid_q[2] ? wp_status_clr_q[2] : {SW{1'b0}};
+  wire [SW-1:0] event_kept = event_set & ~clear_s2;
+
   wire [SW-1:0] status_seen = (status_q & ~clear_s3) | write_flags_s3;
   wire [HCE_TAPS-1:0] clamp_seen = clamp_q & ~clamp_clear_s3;
 
@@ -429,7 +434,7 @@ module hce_regs_file (
       clamp_q  <= {HCE_TAPS{1'b0}};
       irq      <= 1'b0;
     end else begin
-      status_q <= status_seen | event_set;
+      status_q <= status_seen | event_kept;
       clamp_q  <= clamp_seen | clamp_event;
       irq      <= |(status_q & irq_en_q);
     end

@@ -44,6 +44,7 @@ bind hce_regs_file hce_regs_file_checker u_hce_regs_file_checker (
     .status    (status_q),
     .irq_en    (irq_en_q),
     .clear     (clear_s3),
+    .clear_next(clear_s2),
     .flags     (write_flags_s3),
     .event_set (event_set)
 );

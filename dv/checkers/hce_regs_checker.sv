@@ -264,6 +264,7 @@ module hce_regs_file_checker (
     input logic [10:0] status,
     input logic [10:0] irq_en,
     input logic [10:0] clear,
+    input logic [10:0] clear_next,
     input logic [10:0] flags,
     input logic [10:0] event_set
 );
@@ -286,13 +287,18 @@ module hce_regs_file_checker (
   else $fatal(1, "a_status_falls_by_clear");
   a_status_rises_by_event :
   assert property (@(posedge clk) disable iff (!rst_n || !judged)
-      $past(rst_n) |-> (status & ~$past(status) & ~$past(event_set | flags)) == 11'd0)
+      $past(rst_n) |-> (status & ~$past(status) & ~$past((event_set & ~clear_next) | flags)) == 11'd0)
   else $fatal(1, "a_status_rises_by_event");
 
-  // An event in the clock of a clear survives it
+  // An event survives the clear applied beside it, unless the next clear,
+  // the one of a write accepted in the event's own clock, removes it
   a_event_survives_clear :
   assert property (@(posedge clk) disable iff (!rst_n || !judged)
-      $past(rst_n) |-> (($past(event_set | flags)) & ~status) == 11'd0)
+      $past(rst_n) |-> (($past((event_set & ~clear_next) | flags)) & ~status) == 11'd0)
   else $fatal(1, "a_event_survives_clear");
+  a_event_of_clear_clock_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n || !judged)
+      $past(rst_n) |-> (status & ~$past(status) & $past(event_set & clear_next & ~flags)) == 11'd0)
+  else $fatal(1, "a_event_of_clear_clock_dropped");
 
 endmodule
