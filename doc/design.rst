@@ -132,7 +132,10 @@ k + 4    STATUS and CLAMP updated and the B response queued at E(k + 4).
 Data path events (``tc_clamp_ev``, ``comb_sat_ev``, ``regs_trig``) are
 delayed by two registers before STATUS, so a read or clear of clock k, which
 acts at E(k + 4), meets the events up to clock k. The sequencer events of
-output clock m arrive in clock m + 2 and need no delay. The setting outputs
+output clock m arrive in clock m + 2 and need no delay. An event of clock k
+that the clear of a write accepted at k removes is masked in clock k + 2 by
+that write's clear, one slot ahead of the clear itself, so it never enters
+STATUS and cannot raise ``irq``. The setting outputs
 (``regs_att``, ``regs_format``, ``regs_noise_*``, ``regs_sat_clear``) carry
 a write of clock k from E(k + 2).
 
