@@ -389,8 +389,13 @@ E(x + 6), the same edge for every x.
 ``trigger`` passes through a two-flop synchronizer. When ``trigger`` is seen
 high at edge E(t) by the first flop after being seen low at E(t - 1), the
 trigger time 4t is captured as an event of clock t + 1: from then on TRIG_LO
-and TRIG_HI hold 4t and TRIG is set. In simulation an input changed away from the clock edge is
-seen at the next edge.
+and TRIG_HI hold 4t and TRIG is set. In simulation an input changed away
+from the clock edge is seen at the next edge.
+
+``trigger`` must be high for at least 2.4 ns and then low for at least
+2.4 ns before the next pulse. This is one clock period at 450 MHz plus the
+largest setup and hold time of the synchronizer's first register at the slow
+corner. A shorter pulse or gap may be missed or merged with its neighbour.
 
 Configuration registers
 -----------------------

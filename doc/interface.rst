@@ -393,6 +393,11 @@ SAT of a DAC word launched at E(x)     E(x - 4)            E(x + 4)
 TRIG for trigger time 4k               E(k)                E(k + 4)
 =====================================  ==================  =================
 
+For CLAMP, SAT and TRIG, whose clock is given as a window, the clock of the
+event in the clear rule above is the clock of the first read that sees the
+flag. A clear accepted at clock k thus removes exactly what a read accepted
+at k would otherwise see.
+
 SAT_I and SAT_Q read at clock k count every saturated sample of the DAC words
 launched up to E(k - 4) and none launched after E(k + 4).
 
@@ -403,6 +408,11 @@ Trigger
 high at edge E(k) by the first flop after being seen low at E(k - 1), the
 trigger time 4k is stored in TRIG_LO and TRIG_HI and TRIG is set. In
 simulation an input changed away from the clock edge is seen at the next edge.
+
+``trigger`` must be high for at least 2.4 ns and then low for at least
+2.4 ns before the next pulse. This is one clock period at 450 MHz plus the
+largest setup and hold time of the synchronizer's first register at the slow
+corner. A shorter pulse or gap may be missed or merged with its neighbour.
 
 Per-output registers
 --------------------
@@ -431,6 +441,9 @@ A write to OUT_CTRL or ATTEN accepted at clock k applies to every DAC word
 launched at E(k + 8) and later. A clear of the saturation counters accepted at
 clock k acts at E(k + 2). Saturations in DAC words launched within two clocks
 of that edge may be counted before or after the clear, and the order is free.
+A read of SAT_I or SAT_Q accepted at clock k to k + 2 may return the count
+from before a clear accepted at clock k, and a read accepted at k + 3 or
+later returns the count after it.
 
 The noise standard deviation is ``mantissa * 2^(exponent - 12)`` DAC LSB rms.
 A nonzero value below 3.0 is refused with SLVERR and PROG_ERR. The seed
@@ -575,10 +588,11 @@ LD_GAIN loads GT, ST and N together and restarts the ramp at the commit
 sample. LD_OFFSET loads O_0, O_1, Q_0 and Q_1 and is ignored in the Duplex
 build. An offset above 0x80000 (8.0 samples) is taken as 0x80000. TAP, the
 group flags and the time words are used only in scenario records, and in the
-staging set the tap is given by the address. Every field is applied from the
-commit lane on, together with every other field and every other tap of the
-commit, so an output sample is built entirely from the old set or entirely
-from the new one.
+staging set the tap is given by the address. A scenario record whose TAP is
+12 to 15 applies nothing and counts toward the 12 records of its group.
+Every field is applied from the commit lane on, together with every other
+field and every other tap of the commit, so an output sample is built
+entirely from the old set or entirely from the new one.
 
 Commits
 =======
@@ -650,13 +664,16 @@ Playback
 Playback starts with bank 0. A write of PLAY_CTRL bit 0 (start) accepted at
 clock k starts playback with start time S0 = 4k. A write of bit 1 arms
 playback, and it starts at the next trigger with S0 equal to the trigger time.
-For a trigger time 4t the start is an event of output clock t + 1.
-START_LO and START_HI hold S0. Where one write sets several PLAY_CTRL bits,
-stop is performed and the others are ignored, and start is performed ahead of
-arm. A start or arm is refused with SLVERR and
-PROG_ERR when playback is already armed or running or bank 0 is not armed,
-and with SLVERR and BUSY when a host commit is pending. Starting or arming
-clears the staging set.
+For a trigger time 4t the start is an event of output clock t + 1. Only a
+trigger with t > k starts playback armed by a write accepted at clock k.
+START_LO and START_HI hold the S0 of the latest start, or zero after reset.
+While playback is armed for the trigger they still hold the previous S0. Where
+one write sets several PLAY_CTRL bits, stop is performed and the others are
+ignored, and start is performed ahead of arm. A PLAY_CTRL write with bits 0
+to 2 clear does nothing and returns OKAY. A start or arm is refused with
+SLVERR and PROG_ERR when playback is already armed or running or bank 0 is
+not armed. When none of these applies, it is refused with SLVERR and BUSY
+if a host commit is pending. Starting or arming clears the staging set.
 
 Records are played in order. Consecutive records form a group, which ends at a
 record with LAST_GROUP set. The group time is S0 plus the time offset of its
@@ -703,10 +720,11 @@ Stop
 A write of PLAY_CTRL bit 2 accepted at clock k disarms or ends playback. A
 pending group that would complete at a sample of at least 4k + COMMIT_LEAD
 is dropped and sets no flag. One that completes at an earlier sample still
-completes, with COMMIT when it takes effect and LATE when it is late. A late
-group completes at its limit (section 8.3), so a late group whose own time
-is below 4k + COMMIT_LEAD but whose limit is not is dropped, and LATE is not
-set for it. Both banks return to the host, and BANKb_FREE is set for each
+completes, with COMMIT when it takes effect and LATE when it is late, and
+sets no other flag, also when it is the last group of its bank or its last
+record has LAST_SCENARIO set. A late group completes at its limit
+(section 8.3), so a late group whose own time is below 4k + COMMIT_LEAD but
+whose limit is not is dropped, and LATE is not set for it. Both banks return to the host, and BANKb_FREE is set for each
 bank that belonged to the sequencer. Stop always returns OKAY.
 
 A group kept by a stop takes effect within COMMIT_LEAD / 4 clocks. When the

@@ -126,8 +126,6 @@
 #define HCE_SEQ_RUNNING           (1u << 2)
 #define HCE_SEQ_BANK0_OWNED       (1u << 4)
 #define HCE_SEQ_BANK1_OWNED       (1u << 5)
-#define HCE_SEQ_BANK0_ARMED       (1u << 6)
-#define HCE_SEQ_BANK1_ARMED       (1u << 7)
 
 /* PLAY_CTRL */
 #define HCE_PLAY_START            (1u << 0)

@@ -85,7 +85,7 @@ simulation figures come from the RTL in the simulator.
 | Host writes accepted, burst with BREADY high | one a clock | 1.000 writes per clock | `make top-play_swaps` |
 | Refill of a 128-record bank with its arm write | | 2,049 clocks | `make top-play_swaps` |
 | Sustained playback, 128 records per (2,048 + 1 + D + COMMIT_LEAD / 4 + h) clocks, D = 3, h = 100 | no underrun over 4 refills | no underrun, and one clock faster underruns as predicted | `make top-play_swaps`, `make top-play_swaps_fast` |
-| Register read and write response, BREADY and RREADY high | | R at k + 6, B at k + 5, slowest scenario RAM read 8 clocks, both builds | `make top-read_queue`, `make array-read_queue` |
+| Register read and write response, BREADY and RREADY high | | R at k + 6, B at k + 5, slowest scenario RAM read 8 clocks with the sequencer idle, both builds | `make top-read_queue`, `make array-read_queue` |
 | Line and branch coverage of the emulator's RTL, both builds' units and the Duplex top | 90 % | 100.0 % of 1,088 lines, 99.8 % of 514 branches, the constant functions of the carry-save, noise and rotation modules left out (dv/coverage/exclusions.txt) | `make coverage` |
 | Test plan cover points | all hit | 34 of 34 | `make coverage` |
 | Sequencer proofs at small sizes with a host write and read every clock: commit order, atomicity, nothing lost or applied twice, host port decisions | pass | pass: k-induction depth 20, three by PDR, three properties bounded to depth 80, cover reached | `make formal` |
