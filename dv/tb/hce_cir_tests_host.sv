@@ -666,6 +666,301 @@ package hce_cir_tests_host_pkg;
   endclass
 
   // ==========================================================================
+  // status_clear: a W1C clear in the clock of each flag's event and next to
+  // it, with irq held to what STATUS reads show on every clock
+  // ==========================================================================
+  class hce_cir_test_status_clear extends hce_cir_host_test;
+    localparam int WINDOW_BEFORE = 8;
+    localparam int WINDOW_AFTER  = 8;
+
+    logic        irq_seen[longint];
+    int          irq_delay;
+    int unsigned compared;
+    int unsigned planned;
+    int unsigned cases;
+    int unsigned hits[5][3];
+
+    function new(hce_cir_env env);
+      super.new("status_clear", env);
+    endfunction
+
+    function string flag_name(int flag);
+      case (flag)
+        HCE_CIR_FLAG_DONE:   return "DONE";
+        HCE_CIR_FLAG_BUSY:   return "BUSY";
+        HCE_CIR_FLAG_CONFIG: return "CONFIG";
+        HCE_CIR_FLAG_LATE:   return "LATE";
+        default:             return "TRIG";
+      endcase
+    endfunction
+
+    // BUSY, CONFIG and LATE come from a refused start, and the slave takes
+    // one write a clock, so no clear can share their clock
+    function bit set_by_write(int flag);
+      return flag == HCE_CIR_FLAG_BUSY || flag == HCE_CIR_FLAG_CONFIG || flag == HCE_CIR_FLAG_LATE;
+    endfunction
+
+    task watch_irq();
+      forever begin
+        @(env.stepped);
+        if (env.timebase.active)
+          irq_seen[now()] = env.vif.cb.irq;
+      end
+    endtask
+
+    function void check_clock(hce_cir_axi_item item, longint k, string what);
+      scoreboard.check(item.accepted && !item.abandoned && item.accept_k == k,
+                       $sformatf("%s (%s) accepted at clock %0d, planned %0d", what, item.describe(),
+                                 item.accept_k, k));
+    endfunction
+
+    // irq seen at E(j) against the level of clock j - 1 - D
+    function int compare_irq(longint first, longint last, longint set_k, longint clear_k,
+                             string what);
+      int     count;
+      bit     level;
+      longint j;
+      count = 0;
+      for (longint y = first; y <= last; y++) begin
+        level = y >= set_k && y < clear_k;
+        j = y + 1 + irq_delay;
+        if (!irq_seen.exists(j)) begin
+          scoreboard.check(0, $sformatf("%s: irq not sampled at clock %0d", what, j));
+          continue;
+        end
+        count++;
+        scoreboard.check(irq_seen[j] === level,
+                         $sformatf("%s: irq %b at clock %0d, level of clock %0d is %0d", what,
+                                   irq_seen[j], j, y, level));
+      end
+      return count;
+    endfunction
+
+    function string irq_trace(longint first, longint last);
+      string text;
+      text = "";
+      for (longint j = first; j <= last; j++)
+        text = {text, irq_seen.exists(j) ? $sformatf("%b", irq_seen[j]) : "-"};
+      return text;
+    endfunction
+
+    task prepare(bit [31:0] enable);
+      hce_cir_axi_item item;
+      env.axi.set_burst(1);
+      void'(write(HCE_CIR_STATUS, 32'h1F));
+      void'(write(HCE_CIR_IRQ_EN, enable));
+      item = read(HCE_CIR_STATUS);
+      wait_item(item);
+      scoreboard.check(item.rdata == 0, $sformatf("STATUS 0x%02h after a full clear", item.rdata));
+      clocks(2);
+    endtask
+
+    // ------------------------------------------------------------------------
+    // irq delay
+    // ------------------------------------------------------------------------
+    // D is taken from an IRQ_EN write over a TRIG flag already set, so that
+    // the clears below are judged with a delay they did not set themselves.
+    task learn_delay();
+      hce_cir_axi_item enable;
+      longint          x;
+      longint          rise;
+
+      prepare(0);
+      pulse_trigger(now() + 3, 2);
+      clocks(6);
+      x = now() + 6;
+      enable = write(HCE_CIR_IRQ_EN, 32'(1 << HCE_CIR_FLAG_TRIG), 4'hF, x);
+      wait_item(enable);
+      check_clock(enable, x, "IRQ_EN write");
+      until_clock(x + WINDOW_BEFORE + HCE_CIR_IRQ_DELAY_MAX + 2);
+
+      rise = -1;
+      for (longint j = x - 4; j <= x + HCE_CIR_IRQ_DELAY_MAX + 8; j++)
+        if (rise < 0 && irq_seen.exists(j) && irq_seen[j] === 1'b1)
+          rise = j;
+      irq_delay = int'(rise - 1 - x);
+      $display("irq delay: IRQ_EN write at clock %0d, irq from clock %0d: %s, D = %0d", x, x - 4,
+               irq_trace(x - 4, x + HCE_CIR_IRQ_DELAY_MAX + 8), irq_delay);
+      scoreboard.check(rise >= 0 && irq_delay >= HCE_CIR_IRQ_DELAY_MIN
+                       && irq_delay <= HCE_CIR_IRQ_DELAY_MAX,
+                       $sformatf("irq rises %0d clocks after the IRQ_EN write", rise - x));
+      if (irq_delay < HCE_CIR_IRQ_DELAY_MIN || irq_delay > HCE_CIR_IRQ_DELAY_MAX)
+        irq_delay = HCE_CIR_IRQ_DELAY_MIN;
+      planned += 2 * WINDOW_BEFORE + 1;
+      compared += compare_irq(x - WINDOW_BEFORE, x + WINDOW_BEFORE, x, x + WINDOW_BEFORE + 1,
+                            "IRQ_EN write");
+    endtask
+
+    // ------------------------------------------------------------------------
+    // One case
+    // ------------------------------------------------------------------------
+    // The flag's event is placed at clock x and its clear at x + offset.
+    // STATUS is read at x - 1 to x + 2. A clear at x or later leaves the
+    // flag visible to reads of clocks x to the clear's clock - 1, and
+    // irq must follow that span alone.
+    task clear_case(int flag, int offset);
+      hce_cir_axi_item cause;
+      hce_cir_axi_item clear;
+      hce_cir_axi_item cleanup;
+      hce_cir_axi_item reads[4];
+      hce_cir_run_t    run;
+      bit              okay;
+      bit              visible;
+      longint          x;
+      longint          clear_k;
+      longint          last;
+      longint          start_k;
+      int unsigned     checker_start;
+      int              count;
+      string           what;
+
+      what = $sformatf("%s clear at offset %0d", flag_name(flag), offset);
+      prepare(32'(1 << flag));
+      cause = null;
+
+      // Event
+      case (flag)
+        HCE_CIR_FLAG_DONE: begin
+          start_wait(HCE_CIR_START_NOW, run, okay);
+          run = model_run();
+          scoreboard.check(okay && run.valid && run.d > now() + 8,
+                           $sformatf("%s: run accepted, DONE at clock %0d", what, run.d));
+          x = run.d;
+        end
+        HCE_CIR_FLAG_BUSY: begin
+          cause = start(HCE_CIR_START_TRIGGER);
+          wait_item(cause);
+          scoreboard.check(cause.resp == 2'(HCE_CIR_OKAY), $sformatf("%s: trigger start armed", what));
+          x = now() + 10;
+        end
+        HCE_CIR_FLAG_CONFIG: begin
+          void'(write(HCE_CIR_SYMBOLS, 0));
+          settle();
+          x = now() + 10;
+        end
+        HCE_CIR_FLAG_LATE: begin
+          x = now() + 16;
+          write_start_time(4 * (x + HCE_CIR_LEAD) - 4);
+        end
+        default: begin
+          x = now() + 10;
+        end
+      endcase
+      start_k = now();
+      checker_start = scoreboard.irq_compared;
+
+      // Clear and refused start in clock order, then the reads
+      if (offset < 0)
+        clear = write(HCE_CIR_STATUS, 32'(1 << flag), 4'hF, x + offset);
+      if (set_by_write(flag))
+        cause = start((flag == HCE_CIR_FLAG_LATE) ? HCE_CIR_START_AT_TIME : HCE_CIR_START_NOW, x);
+      if (offset >= 0)
+        clear = write(HCE_CIR_STATUS, 32'(1 << flag), 4'hF, x + offset);
+      foreach (reads[index])
+        reads[index] = read(HCE_CIR_STATUS, x - 1 + index);
+      if (flag == HCE_CIR_FLAG_TRIG)
+        pulse_trigger(x - 1, 2);
+
+      wait_item(clear);
+      foreach (reads[index])
+        wait_item(reads[index]);
+      check_clock(clear, x + offset, what);
+      foreach (reads[index])
+        check_clock(reads[index], x - 1 + index, $sformatf("%s: STATUS read", what));
+      if (set_by_write(flag)) begin
+        wait_item(cause);
+        check_clock(cause, x, $sformatf("%s: refused start", what));
+        scoreboard.check(cause.resp == 2'(HCE_CIR_SLVERR),
+                         $sformatf("%s: start answered %0d", what, cause.resp));
+      end
+      if (flag == HCE_CIR_FLAG_TRIG)
+        scoreboard.check(env.trigger.last() == x - 1,
+                         $sformatf("%s: trigger seen at clock %0d, planned %0d", what,
+                                   env.trigger.last(), x - 1));
+
+      // A clear before the event leaves the flag set, so a later one ends it
+      clear_k = x + offset;
+      if (offset < 0) begin
+        clear_k = now() + 6;
+        cleanup = write(HCE_CIR_STATUS, 32'(1 << flag), 4'hF, clear_k);
+        wait_item(cleanup);
+        check_clock(cleanup, clear_k, $sformatf("%s: later clear", what));
+      end
+
+      foreach (reads[index]) begin
+        visible = x - 1 + index >= x && x - 1 + index < clear_k;
+        scoreboard.check(reads[index].rdata == 32'(visible) << flag,
+                         $sformatf("%s: STATUS 0x%02h read at clock %0d", what, reads[index].rdata,
+                                   reads[index].accept_k));
+      end
+
+      // irq on every clock of the window
+      last = ((clear_k > x) ? clear_k : x) + WINDOW_AFTER;
+      until_clock(last + irq_delay + 2);
+      count = compare_irq(x - WINDOW_BEFORE, last, x, clear_k, what);
+      planned += last - x + WINDOW_BEFORE + 1;
+      compared += count;
+      scoreboard.check(scoreboard.irq_compared - checker_start == now() - start_k,
+                       $sformatf("%s: irq checker compared %0d of %0d clocks", what,
+                                 scoreboard.irq_compared - checker_start, now() - start_k));
+      $display("%s: event at clock %0d, clear at %0d, STATUS reads %0d%0d%0d%0d, irq from clock %0d: %s",
+               what, x, clear.accept_k, reads[0].rdata[flag], reads[1].rdata[flag],
+               reads[2].rdata[flag], reads[3].rdata[flag], x + irq_delay,
+               irq_trace(x + irq_delay, last + 1 + irq_delay));
+
+      // Back to IDLE and the reset configuration
+      case (flag)
+        HCE_CIR_FLAG_BUSY:   void'(abort());
+        HCE_CIR_FLAG_CONFIG: void'(write(HCE_CIR_SYMBOLS, 1));
+        default: ;
+      endcase
+      settle();
+      cases++;
+      hits[flag][offset + 1]++;
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Body
+    // ------------------------------------------------------------------------
+    task body();
+      int plan[$];
+      int flag;
+      int offset;
+
+      fork
+        watch_irq();
+      join_none
+      learn_delay();
+
+      // Every flag at every offset twice, in a shuffled order
+      for (int round = 0; round < 2; round++) begin
+        plan.delete();
+        for (flag = HCE_CIR_FLAG_DONE; flag <= HCE_CIR_FLAG_TRIG; flag++)
+          for (offset = -1; offset <= 1; offset++)
+            if (offset != 0 || !set_by_write(flag))
+              plan.push_back(4 * flag + offset + 1);
+        plan.shuffle();
+        foreach (plan[index])
+          clear_case(plan[index] / 4, plan[index] % 4 - 1);
+      end
+
+      for (flag = HCE_CIR_FLAG_DONE; flag <= HCE_CIR_FLAG_TRIG; flag++)
+        for (offset = -1; offset <= 1; offset++)
+          if (offset != 0 || !set_by_write(flag))
+            scoreboard.check(hits[flag][offset + 1] == 2,
+                             $sformatf("%s cleared at offset %0d in %0d cases", flag_name(flag),
+                                       offset, hits[flag][offset + 1]));
+      scoreboard.check(env.irq.candidates == 8'(1 << irq_delay),
+                       $sformatf("irq checker delays%s against D = %0d", env.irq.delays(env.irq.candidates),
+                                 irq_delay));
+      $display("status_clear: %0d cases, irq compared on %0d of %0d planned clocks, D = %0d", cases,
+               compared, planned, irq_delay);
+      scoreboard.check(compared > 0 && compared == planned,
+                       $sformatf("irq compared on %0d of %0d planned clocks", compared, planned));
+    endtask
+  endclass
+
+  // ==========================================================================
   // host_latency: back to back requests, the read latency and the limit of
   // eight outstanding requests on each channel
   // ==========================================================================
@@ -827,6 +1122,7 @@ package hce_cir_tests_host_pkg;
     hce_cir_test_trigger_window      trigger_window;
     hce_cir_test_late_start          late_start;
     hce_cir_test_flags_irq           flags_irq;
+    hce_cir_test_status_clear        status_clear;
     hce_cir_test_host_latency        host_latency;
     hce_cir_test_random_mix          random_mix;
     case (name)
@@ -861,6 +1157,10 @@ package hce_cir_tests_host_pkg;
       "flags_irq": begin
         flags_irq = new(env);
         return flags_irq;
+      end
+      "status_clear": begin
+        status_clear = new(env);
+        return status_clear;
       end
       "host_latency": begin
         host_latency = new(env);
