@@ -813,9 +813,10 @@ static uint32_t irq_enable_at(int64_t clock)
     return value;
 }
 
-/* The line in clock k shows the flags as a read accepted at k - 4 sees
- * them, so a flag set or cleared by a write accepted at k - 5 shows at k,
- * and the enable written up to k - 2 */
+/* The line in clock k shows the events of output clocks up to k - 4, the
+ * flags set or cleared by writes accepted up to k - 5 and the enable written
+ * up to k - 2. The write accepted at k - 4 acts only on the events of its own
+ * output clock, which no read sees. */
 int hce_model_irq(long long k)
 {
     struct hce_model *md = hce_md;
@@ -831,7 +832,7 @@ int hce_model_irq(long long k)
         int state;
         if (!(enable >> b & 1u))
             continue;
-        state = hce_flag_state(&md->status[b], HCE_POS_EVENT(k - HCE_IRQ_READ_LAG));
+        state = hce_flag_line(&md->status[b], k - HCE_IRQ_READ_LAG);
         any_yes |= state == HCE_YES;
         any_maybe |= state == HCE_MAYBE;
     }

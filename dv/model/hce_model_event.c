@@ -12,7 +12,13 @@
  * t between early and late. A read at r sees it when t <= r and no clear w
  * has t < w <= r, so a clear takes the events of its own output clock and
  * spares those of later ones. Events whose window closed before the prune
- * position are folded into one three-valued summary. */
+ * position are folded into one three-valued summary.
+ *
+ * The interrupt line lags the reads, but an event that the write of its own
+ * output clock clears is seen by no read and must never reach the line. */
+
+/* Positions of one event lie a whole clock apart */
+#define POS_STEP (HCE_POS_EVENT(1) - HCE_POS_EVENT(0))
 
 static int combine(int a, int b)
 {
@@ -23,11 +29,23 @@ static int combine(int a, int b)
     return HCE_NO;
 }
 
-static int event_state(const struct hce_event *event, int64_t clear, int64_t clock)
+/* Every position of the window is tried in turn. A clear and a read of one
+ * clock have no event position between them, so a test on the window ends
+ * alone would leave such a read undecided. With unseen set, an event at
+ * clock itself is taken by the write of its own clock. */
+static int event_state(const struct hce_event *event, int64_t clear, int64_t clock, int unseen)
 {
-    if (event->late < clear || event->early > clock)
+    int64_t t;
+    int any = 0, all = 1;
+
+    for (t = event->early; t <= event->late; t += POS_STEP) {
+        int seen = t <= clock && t >= clear && !(unseen && t == clock);
+        any |= seen;
+        all &= seen;
+    }
+    if (!any)
         return HCE_NO;
-    if (event->early >= clear && event->late <= clock && !event->optional)
+    if (all && !event->optional)
         return HCE_YES;
     return HCE_MAYBE;
 }
@@ -141,7 +159,7 @@ void hce_flag_prune(struct hce_flag *flag, int64_t clock)
     flag->prune = clock;
 }
 
-int hce_flag_state(const struct hce_flag *flag, int64_t clock)
+static int flag_view(const struct hce_flag *flag, int64_t clock, int unseen)
 {
     int64_t clear = last_clear(flag, clock);
     int state = HCE_NO;
@@ -154,8 +172,25 @@ int hce_flag_state(const struct hce_flag *flag, int64_t clock)
         state = flag->summary;
 
     for (i = 0; i < flag->count && state != HCE_YES; i++)
-        state = combine(state, event_state(&flag->event[i], clear, clock));
+        state = combine(state, event_state(&flag->event[i], clear, clock, unseen));
     return state;
+}
+
+int hce_flag_state(const struct hce_flag *flag, int64_t clock)
+{
+    return flag_view(flag, clock, 0);
+}
+
+/* Output clock, not position */
+int hce_flag_line(const struct hce_flag *flag, int64_t clock)
+{
+    int64_t write = HCE_POS_WRITE(clock);
+    int i, unseen = flag->clear_before == write;
+
+    for (i = 0; i < flag->clear_count; i++)
+        if (flag->clear[i] == write)
+            unseen = 1;
+    return flag_view(flag, HCE_POS_EVENT(clock), unseen);
 }
 
 /* ----------------------------------------------------------------------------

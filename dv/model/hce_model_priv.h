@@ -147,6 +147,7 @@ void     hce_flag_event(struct hce_flag *flag, int64_t early, int64_t late, int 
 void     hce_flag_clear(struct hce_flag *flag, int64_t clock);
 void     hce_flag_prune(struct hce_flag *flag, int64_t clock);
 int      hce_flag_state(const struct hce_flag *flag, int64_t clock);
+int      hce_flag_line(const struct hce_flag *flag, int64_t clock);
 
 void     hce_level_init(struct hce_level *level, uint64_t value);
 void     hce_level_set(struct hce_level *level, int64_t early, int64_t late, uint64_t value);

@@ -103,6 +103,14 @@ static int32_t cap_i[2][CAPTURE];
 static int32_t cap_q[2][CAPTURE];
 static int     dac_errors;
 
+#define TRACE         64
+#define NOT_ASKED     (-2)
+
+static int64_t trace_from = 1;
+static int64_t trace_to;
+static int     trace_line[TRACE];
+static int     trace_expect[TRACE];
+
 static int x_sample(int input, int64_t j, int component)
 {
     uint64_t h;
@@ -130,6 +138,8 @@ static void start(int build)
     input_mode = INPUT_RANDOM;
     input_level = 1000;
     dac_errors = 0;
+    trace_from = 1;
+    trace_to = 0;
     memset(cap_i, 0, sizeof cap_i);
     memset(cap_q, 0, sizeof cap_q);
 }
@@ -142,6 +152,10 @@ static void run_to(int64_t to)
     while (clk < to) {
         int64_t c = clk + 1;
         int64_t m = c - 1 - HCE_LATENCY;
+
+        /* The line of a clock is asked once its requests are all given */
+        if (clk >= trace_from && clk <= trace_to)
+            trace_line[clk - trace_from] = hce_model_irq(clk);
 
         if (m >= 0 && 4 * m + 3 < CAPTURE) {
             for (o = 0; o < HCE_OUTPUTS; o++) {
@@ -214,6 +228,61 @@ static uint32_t rd_value(int addr)
     return data;
 }
 
+/* Decided value of one bit, read in the clock of the previous request */
+static int rd_bit_same_clock(int addr, int bit)
+{
+    int data, mask;
+
+    hce_model_read(clk, addr, &data, &mask);
+    if (!((uint32_t)mask >> bit & 1u))
+        return -1;
+    return (int)((uint32_t)data >> bit & 1u);
+}
+
+/* ----------------------------------------------------------------------------
+ * Interrupt line trace
+ * ---------------------------------------------------------------------------- */
+
+/* Records hce_model_irq for clocks from to to, expecting 0 until told */
+static void trace_irq(int64_t from, int64_t to)
+{
+    int i;
+
+    if (to - from >= TRACE)
+        to = from + TRACE - 1;
+    trace_from = from;
+    trace_to = to;
+    for (i = 0; i < TRACE; i++) {
+        trace_line[i] = NOT_ASKED;
+        trace_expect[i] = 0;
+    }
+}
+
+static void expect_irq(int64_t from, int64_t to, int value)
+{
+    int64_t k;
+
+    for (k = from; k <= to; k++)
+        if (k >= trace_from && k <= trace_to)
+            trace_expect[k - trace_from] = value;
+}
+
+/* First traced clock off the expected line, or -1 */
+static int64_t trace_off(void)
+{
+    int64_t k;
+
+    for (k = trace_from; k <= trace_to; k++)
+        if (trace_line[k - trace_from] != trace_expect[k - trace_from])
+            return k;
+    return -1;
+}
+
+static int trace_at(int64_t k)
+{
+    return k < trace_from || k > trace_to ? NOT_ASKED : trace_line[k - trace_from];
+}
+
 /* ----------------------------------------------------------------------------
  * Records and commits
  * ---------------------------------------------------------------------------- */
@@ -231,6 +300,15 @@ static struct rec tap_record(uint32_t control, int64_t delay, int32_t rate, uint
     r.w[2] = (uint32_t)(delay >> 32);
     r.w[3] = (uint32_t)rate;
     r.w[6] = gain;
+    return r;
+}
+
+static struct rec group_record(int tap, uint32_t control, int64_t delay, uint64_t offset)
+{
+    struct rec r = tap_record(control | (uint32_t)tap << 16, delay, 0, UNITY);
+
+    r.w[14] = (uint32_t)offset;
+    r.w[15] = (uint32_t)(offset >> 32);
     return r;
 }
 
@@ -448,6 +526,25 @@ static void test_flag_rules(void)
     CHECK(hce_flag_state(&flag, HCE_POS_READ(60)) == HCE_MAYBE, "optional event, pruned");
     hce_flag_clear(&flag, HCE_POS_WRITE(61));
     CHECK(hce_flag_state(&flag, HCE_POS_READ(61)) == HCE_NO, "optional event cleared");
+
+    /* Interrupt line view */
+    hce_flag_init(&flag);
+    hce_flag_event(&flag, HCE_POS_EVENT(70), HCE_POS_EVENT(70), 0);
+    CHECK(hce_flag_line(&flag, 70) == HCE_YES, "line takes the event of its clock");
+    hce_flag_clear(&flag, HCE_POS_WRITE(70));
+    CHECK(hce_flag_line(&flag, 70) == HCE_NO, "event cleared by the write of its clock left out");
+    hce_flag_event(&flag, HCE_POS_EVENT(72), HCE_POS_EVENT(72), 0);
+    hce_flag_clear(&flag, HCE_POS_WRITE(73));
+    CHECK(hce_flag_line(&flag, 73) == HCE_YES, "clear of a later clock not yet on the line");
+    CHECK(hce_flag_line(&flag, 74) == HCE_NO, "clear on the line one clock later");
+
+    /* Window cleared in its first clock */
+    hce_flag_event(&flag, HCE_POS_EVENT(80), HCE_POS_EVENT(84), 0);
+    hce_flag_clear(&flag, HCE_POS_WRITE(80));
+    CHECK(hce_flag_state(&flag, HCE_POS_READ(80)) == HCE_NO, "read with the clear");
+    CHECK(hce_flag_line(&flag, 80) == HCE_NO, "line in the first clock");
+    CHECK(hce_flag_line(&flag, 81) == HCE_MAYBE, "line in the second clock");
+    CHECK(hce_flag_state(&flag, HCE_POS_READ(90)) == HCE_MAYBE, "read after the window");
     hce_flag_free(&flag);
 }
 
@@ -1257,6 +1354,208 @@ static void test_trigger_irq(void)
 }
 
 /* ----------------------------------------------------------------------------
+ * Interrupt for an event cleared in its own clock
+ * ---------------------------------------------------------------------------- */
+#define TRACE_BEFORE  7
+#define TRACE_AFTER   23
+
+/* Clock offsets from the event clock */
+struct clear_case {
+    int64_t clear;
+    int     seen[3];
+    int64_t rise;
+    int64_t fall;
+};
+
+static const struct clear_case exact_cases[] = {
+    {  0, { 0, 0, 0 }, 0, 0 },
+    { -1, { 0, 1, 1 }, 4, TRACE_AFTER + 1 },
+    {  1, { 0, 1, 0 }, 4, 6 },
+};
+
+/* STATUS bit read in clocks first to last, each read after the W1C clear
+ * of the bit when that is accepted in the same clock */
+static void read_with_clear(int bit, int64_t clear, int64_t first, int64_t last, int *seen)
+{
+    int64_t c;
+
+    run_to(first - 1);
+    for (c = first; c <= last; c++) {
+        if (c == clear)
+            wr(A_STATUS, 1u << bit);
+        else
+            run_to(c);
+        seen[c - first] = rd_bit_same_clock(A_STATUS, bit);
+    }
+}
+
+static void check_clear_cases(int64_t (*setup)(void), int bit)
+{
+    const struct clear_case *cc;
+    int64_t event, off;
+    int seen[3];
+    size_t i;
+
+    for (i = 0; i < sizeof exact_cases / sizeof exact_cases[0]; i++) {
+        cc = &exact_cases[i];
+        event = setup();
+        trace_irq(event - TRACE_BEFORE, event + TRACE_AFTER);
+        expect_irq(event + cc->rise, event + cc->fall - 1, 1);
+        read_with_clear(bit, event + cc->clear, event - 1, event + 1, seen);
+        run_to(event + TRACE_AFTER + 1);
+
+        CHECK(seen[0] == cc->seen[0] && seen[1] == cc->seen[1] && seen[2] == cc->seen[2],
+              "clear at %lld: reads at %lld to %lld see %d %d %d", (long long)(event + cc->clear),
+              (long long)(event - 1), (long long)(event + 1), seen[0], seen[1], seen[2]);
+        off = trace_off();
+        CHECK(off < 0, "clear at %lld: irq %d at clock %lld", (long long)(event + cc->clear),
+              trace_at(off), (long long)off);
+    }
+}
+
+/* Tap 0 committed at sample 230, lane 2 of clock 57 */
+static int64_t commit_event(void)
+{
+    struct rec r;
+
+    start(HCE_MODEL_DUPLEX);
+    run_to(10);
+    CHECK(wr(A_IRQ_EN, 1u << HCE_ST_COMMIT) == OKAY, "IRQ_EN");
+    r = tap_record(LD_ALL | ENABLE, 3 * ONE_SAMPLE, 0, UNITY);
+    stage(0, &r);
+    CHECK(commit(230, 1) == OKAY, "commit at sample 230");
+    return 230 / 4;
+}
+
+/* Single late group, completing at its limit S0 + S_MIN */
+static int64_t late_event(void)
+{
+    struct rec r;
+    int64_t s0;
+
+    start(HCE_MODEL_DUPLEX);
+    hce_model_set_playback(1);
+    run_to(10);
+    CHECK(wr(A_IRQ_EN, 1u << HCE_ST_LATE) == OKAY, "IRQ_EN");
+    r = group_record(0, LD_ALL | ENABLE | LAST_GROUP | LAST_SCENARIO, 10 * ONE_SAMPLE, 64);
+    scenario(0, &r);
+    CHECK(wr(A_BANK0_ARM, 1) == OKAY && wr(A_PLAY_CTRL, 1) == OKAY, "arm and start");
+    s0 = 4 * clk;
+    return (s0 + HCE_S_MIN) / 4;
+}
+
+static void test_irq_commit_cleared(void)
+{
+    test_name = "irq of a cleared COMMIT";
+    check_clear_cases(commit_event, HCE_ST_COMMIT);
+    run_out(300);
+    CHECK(near16(cap_i[0][230], x_sample(0, 227, 0)) && cap_i[0][229] == 0, "commit took effect at 230");
+}
+
+static void test_irq_late_cleared(void)
+{
+    test_name = "irq of a cleared LATE";
+    check_clear_cases(late_event, HCE_ST_LATE);
+    CHECK(rd_bit(A_STATUS, HCE_ST_PLAY_END) == 1 && rd_bit(A_SEQ_STATE, 2) == 0, "playback ended");
+    hce_model_set_playback(0);
+}
+
+/* Twelve taps in phase on an impulse saturate one DAC word, returned as the
+ * clock of its launch */
+static int64_t sat_event(void)
+{
+    struct rec r;
+    uint64_t time;
+    int t;
+
+    start(HCE_MODEL_DUPLEX);
+    input_mode = INPUT_IMPULSE;
+    input_level = 2047;
+    impulse_at = -1;
+    run_to(10);
+    CHECK(wr(A_IRQ_EN, 1u << HCE_ST_SAT) == OKAY, "IRQ_EN");
+    for (t = 0; t < HCE_TAPS; t++) {
+        r = tap_record(LD_ALL | ENABLE, 2 * ONE_SAMPLE, 0, UNITY);
+        stage(t, &r);
+    }
+    time = next_ctrl_lead();
+    CHECK(commit(time, HCE_TAP_MASK) == OKAY, "twelve taps");
+    impulse_at = (int64_t)time + 101;
+    return (impulse_at + 2) / 4 + HCE_LATENCY;
+}
+
+static void test_irq_sat_cleared(void)
+{
+    int64_t launch, sample, s, off, clear;
+    int saturated = 0, high, missing;
+    uint32_t data, mask;
+
+    test_name = "irq of a cleared SAT";
+
+    /* No clear */
+    launch = sat_event();
+    sample = impulse_at + 2;
+    trace_irq(launch - 8, launch + 20);
+    expect_irq(launch, launch + 7, -1);
+    expect_irq(launch + 8, launch + 20, 1);
+    run_to(launch - 6);
+    CHECK(rd_bit(A_STATUS, HCE_ST_SAT) == 0, "SAT not seen before the earliest clock");
+    run_to(launch + 3);
+    CHECK(rd_bit(A_STATUS, HCE_ST_SAT) == 1, "SAT seen at the latest clock");
+    run_to(launch + 21);
+    off = trace_off();
+    CHECK(off < 0, "no clear: irq %d at clock %lld", trace_at(off), (long long)off);
+    run_out(sample + 100);
+    for (s = sample - 100; s < sample + 100; s++)
+        if (cap_i[0][s] == 32767 || cap_i[0][s] == -32768)
+            saturated++;
+    CHECK(saturated == 1 && cap_i[0][sample] == 32767, "one saturated sample (%d)", saturated);
+    CHECK(rd(A_SAT_I, &data, &mask) == OKAY && data == 1 && mask == 0xFFFFFFFFu, "SAT_I counts it");
+
+    /* Clear at the earliest clock: a read there sees nothing, later ones may */
+    launch = sat_event();
+    trace_irq(launch - 8, launch + 20);
+    expect_irq(launch + 1, launch + 20, -1);
+    run_to(launch - 5);
+    CHECK(wr(A_STATUS, 1u << HCE_ST_SAT) == OKAY, "clear");
+    CHECK(rd_bit_same_clock(A_STATUS, HCE_ST_SAT) == 0, "read with the earliest clear");
+    run_to(launch + 21);
+    off = trace_off();
+    CHECK(off < 0, "clear at the earliest clock: irq %d at clock %lld", trace_at(off), (long long)off);
+
+    /* Clear at the latest clock */
+    launch = sat_event();
+    trace_irq(launch - 8, launch + 20);
+    expect_irq(launch, launch + 8, -1);
+    run_to(launch + 2);
+    CHECK(rd_bit(A_STATUS, HCE_ST_SAT) == -1, "read inside the window");
+    CHECK(wr(A_STATUS, 1u << HCE_ST_SAT) == OKAY, "clear");
+    CHECK(rd_bit_same_clock(A_STATUS, HCE_ST_SAT) == 0 && rd_bit(A_STATUS, HCE_ST_SAT) == 0,
+          "reads with and after the latest clear");
+    run_to(launch + 21);
+    off = trace_off();
+    CHECK(off < 0, "clear at the latest clock: irq %d at clock %lld", trace_at(off), (long long)off);
+
+    /* A clear anywhere in the window may have taken the event, so the line
+     * is never required high */
+    for (clear = -4; clear <= 4; clear++) {
+        launch = sat_event();
+        trace_irq(launch - 8, launch + 20);
+        run_to(launch + clear - 1);
+        wr(A_STATUS, 1u << HCE_ST_SAT);
+        run_to(launch + 21);
+        high = 0;
+        missing = 0;
+        for (s = launch - 8; s <= launch + 20; s++) {
+            high += trace_at(s) == 1;
+            missing += trace_at(s) == NOT_ASKED;
+        }
+        CHECK(high == 0 && missing == 0 && trace_at(launch - 1) == 0,
+              "clear at launch %+lld: %d clocks high", (long long)clear, high);
+    }
+}
+
+/* ----------------------------------------------------------------------------
  * Array build offsets
  * ---------------------------------------------------------------------------- */
 static void test_array(void)
@@ -1320,15 +1619,6 @@ static void test_array(void)
 /* ----------------------------------------------------------------------------
  * Scenario playback
  * ---------------------------------------------------------------------------- */
-static struct rec group_record(int tap, uint32_t control, int64_t delay, uint64_t offset)
-{
-    struct rec r = tap_record(control | (uint32_t)tap << 16, delay, 0, UNITY);
-
-    r.w[14] = (uint32_t)offset;
-    r.w[15] = (uint32_t)(offset >> 32);
-    return r;
-}
-
 static void test_playback_interim(void)
 {
     uint32_t data, mask;
@@ -1667,7 +1957,8 @@ static void test_request_order(void)
     CHECK(wr(A_STATUS, 0x7FF) == OKAY && clk == commit_clock, "clear at the commit clock");
     CHECK(rd_bit(A_STATUS, HCE_ST_COMMIT) == 0, "the clear takes the COMMIT of its own clock");
     run_to(commit_clock + 5);
-    CHECK(hce_model_irq(commit_clock + 3) == 0, "no irq for the commit cleared in its clock");
+    CHECK(hce_model_irq(commit_clock + 3) == 0 && hce_model_irq(commit_clock + 4) == 0,
+          "no irq for the commit cleared in its clock");
     run_to(commit_clock + 20);
 
     /* A commit accepted at the commit clock of the one before is not busy */
@@ -2228,6 +2519,9 @@ int main(void)
     test_continuity();
     test_settings();
     test_trigger_irq();
+    test_irq_commit_cleared();
+    test_irq_sat_cleared();
+    test_irq_late_cleared();
     test_array();
     test_playback_interim();
     test_playback();
