@@ -33,7 +33,9 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: pnr-run-%
 # One unit
 # ----------------------------------------------------------------------------
 # $(1) unit. The macro Liberty files come last, as in the full synthesis.
+# Parameters of the top reach the synthesis and the reference alike.
 pnr_top     = $(PNR_TOP_$(1))
+pnr_params  = $(addprefix -G ,$(PNR_PARAMS_$(1)))
 pnr_macros  = $(PNR_MACROS_$(1))
 pnr_libs    = $(ASAP7_LIBS) $(addprefix $(ASAP7_NLDM)/,$(addsuffix .lib,$(call pnr_macros,$(1))))
 pnr_lefs    = $(ASAP7_TECH_LEF) $(ASAP7_CELL_LEF) \
@@ -47,7 +49,7 @@ pnr-run-%:
 	rm -rf $(PNR_BUILD)/$*
 	mkdir -p $(PNR_BUILD)/$*/synth $(PNR_BUILD)/$*/eq/in
 	@# Synthesis at the slow corner, with the stages that guide the checker
-	TMPDIR=/tmp gatesyn --top $(call pnr_top,$*) \
+	TMPDIR=/tmp gatesyn --top $(call pnr_top,$*) $(call pnr_params,$*) \
 	  $(addprefix --lib ,$(call pnr_libs,$*)) $(addprefix --lef ,$(call pnr_lefs,$*)) \
 	  --sdc $(PNR_SDC) --same-polarity $(addprefix --reset ,$(PNR_RESET_$*)) \
 	  $(addprefix --dont-use ,$(ASAP7_DONT_USE)) \
@@ -67,7 +69,8 @@ pnr-run-%:
 	  || (tail -30 $(PNR_BUILD)/$*/flow.log; exit 1)
 	@# Equivalence of the routed netlist with the RTL
 	cp $(PNR_BUILD)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_BUILD)/$*/eq/in/routed.v
-	TMPDIR=/tmp gatesyn ref --top $(call pnr_top,$*) $(addprefix --lib ,$(call pnr_libs,$*)) \
+	TMPDIR=/tmp gatesyn ref --top $(call pnr_top,$*) $(call pnr_params,$*) \
+	  $(addprefix --lib ,$(call pnr_libs,$*)) \
 	  $(call pnr_boxes,$*) --findings $(PNR_BUILD)/$*/eq/in/findings.txt \
 	  -o $(PNR_BUILD)/$*/eq/in/ref.v -f $(PNR_SOURCES) \
 	  > $(PNR_BUILD)/$*/eq/ref.log 2>&1 || (tail -20 $(PNR_BUILD)/$*/eq/ref.log; exit 1)
