@@ -5,10 +5,13 @@
 # The combiner, noise source and registers with the sequencer are laid out
 # whole. The tap controller, delay memory and Farrow bank are far past the
 # size that one run handles, so one of their repeated slices is laid out.
-PNR_UNITS               := regs_seq tap_slice delay farrow_lane combiner noise
+# The tap slice is laid out for both builds, with one output (Duplex) and two
+# (Array).
+PNR_UNITS               := regs_seq tap_slice tap_slice_array delay farrow_lane combiner noise
 
 # ----------------------------------------------------------------------------
-# Top module, reset input, macros and core utilization in percent
+# Top module, its parameters, reset input, macros and core utilization in
+# percent
 # ----------------------------------------------------------------------------
 PNR_TOP_regs_seq        := hce_host
 PNR_RESET_regs_seq      := rst_n
@@ -19,6 +22,14 @@ PNR_TOP_tap_slice       := hce_pnr_tap_slice
 PNR_RESET_tap_slice     := rst_n
 PNR_MACROS_tap_slice    :=
 PNR_UTIL_tap_slice      := 50
+
+# The Array build reads the same tap sources as the Duplex build, so
+# pnr/units.f serves both slices.
+PNR_TOP_tap_slice_array    := hce_pnr_tap_slice
+PNR_PARAMS_tap_slice_array := OUTPUTS=2
+PNR_RESET_tap_slice_array  := rst_n
+PNR_MACROS_tap_slice_array :=
+PNR_UTIL_tap_slice_array   := 50
 
 PNR_TOP_delay           := hce_pnr_delay
 PNR_RESET_delay         := rst_n

@@ -3,8 +3,11 @@
 // ============================================================================
 
 // The output clock, window origin and commit delay line that the taps share
-// are inputs here.
-module hce_pnr_tap_slice (
+// are inputs here. OUTPUTS is 1 for the Duplex build and 2 for the Array
+// build.
+module hce_pnr_tap_slice #(
+    parameter OUTPUTS = 1
+) (
     clk,
     rst_n,
     pend_fields,
@@ -33,6 +36,7 @@ module hce_pnr_tap_slice (
 
   localparam ORIGIN_WIDTH = HCE_ROW_ADDR_WIDTH + 3;
   localparam CW = HCE_COEF_WIDTH;
+  localparam ELEMENTS = OUTPUTS * HCE_LANES;
 
   input wire clk;
   input wire rst_n;
@@ -49,19 +53,19 @@ module hce_pnr_tap_slice (
   input wire [HCE_LANE_BITS-1:0] late_lane_early;
   output wire [HCE_ROW_ADDR_WIDTH-1:0] row_s6;
   output wire [HCE_LANES-1:0] sel_s10;
-  output wire [HCE_LANES*HCE_OFFSET_SEL_WIDTH-1:0] offset_s11;
-  output wire [HCE_LANES*HCE_MU_WIDTH-1:0] mu_s11;
-  output wire [HCE_LANES*2*CW-1:0] coef_s31;
+  output wire [ELEMENTS*HCE_OFFSET_SEL_WIDTH-1:0] offset_s11;
+  output wire [ELEMENTS*HCE_MU_WIDTH-1:0] mu_s11;
+  output wire [ELEMENTS*2*CW-1:0] coef_s31;
   output wire clamp_s5;
 
-  wire [HCE_LANES*HCE_INT_WIDTH-1:0] n_s5;
-  wire [HCE_LANES*HCE_MU_WIDTH-1:0] mu_s5;
+  wire [ELEMENTS*HCE_INT_WIDTH-1:0] n_s5;
+  wire [ELEMENTS*HCE_MU_WIDTH-1:0] mu_s5;
   wire [HCE_LANE_BITS-1:0] first_s5;
   wire [HCE_LANES-1:0] sel_s5;
   wire [HCE_LANES-1:0] lead_s5;
 
   hce_tap_accum #(
-      .OUTPUTS(1)
+      .OUTPUTS(OUTPUTS)
   ) u_accum (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -83,7 +87,7 @@ module hce_pnr_tap_slice (
   );
 
   hce_tap_window #(
-      .OUTPUTS(1)
+      .OUTPUTS(OUTPUTS)
   ) u_window (
       .clk          (clk),
       .n_s5         (n_s5),
@@ -100,7 +104,7 @@ module hce_pnr_tap_slice (
   );
 
   hce_tap_coef #(
-      .OUTPUTS(1)
+      .OUTPUTS(OUTPUTS)
   ) u_coef (
       .clk             (clk),
       .rst_n           (rst_n),
