@@ -9,9 +9,9 @@
 dv/tb/hce_duplex_if.sv
 dv/tb/hce_tb_pkg.sv
 dv/tb/hce_tests_path.sv
-dv/tb/hce_tests_host.sv
 dv/tb/hce_tests_noise.sv
 dv/tb/hce_tests_play.sv
+dv/tb/hce_tests_host.sv
 dv/tb/hce_tests_hostpath.sv
 dv/tb/hce_tests_arith.sv
 dv/tb/tb_duplex.sv

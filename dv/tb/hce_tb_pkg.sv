@@ -1088,14 +1088,28 @@ package hce_tb_pkg;
     int                   expected;
     int unsigned          high_clocks;
 
+    // Model answer and level of each clock of a watched window
+    longint               watch_first;
+    longint               watch_last;
+    int                   watch_answer[longint];
+    logic                 watch_level[longint];
+
     function new(virtual hce_duplex_if vif, hce_scoreboard scoreboard);
       this.vif = vif;
       this.scoreboard = scoreboard;
       expected = -1;
+      watch(1, 0);
     endfunction
 
     function void reset();
       expected = -1;
+    endfunction
+
+    function void watch(longint first, longint last);
+      watch_first = first;
+      watch_last = last;
+      watch_answer.delete();
+      watch_level.delete();
     endfunction
 
     function void sample(longint k, bit active, bit first_edge);
@@ -1118,6 +1132,10 @@ package hce_tb_pkg;
           if (scoreboard.irq_mismatches <= HCE_PRINT_LIMIT)
             $error("irq mismatch at clock %0d: expected %0d, seen %b", k - 1, expected, seen);
         end
+      end
+      if (!first_edge && active && k > 0 && k - 1 >= watch_first && k - 1 <= watch_last) begin
+        watch_answer[k - 1] = expected;
+        watch_level[k - 1] = seen;
       end
       expected = active ? hce_model_irq(k) : -1;
     endfunction

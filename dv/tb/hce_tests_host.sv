@@ -7,6 +7,7 @@
 package hce_tests_host_pkg;
 
   import hce_tb_pkg::*;
+  import hce_tests_play_pkg::*;
 
   `include "hce_params.vh"
   `include "hce_record.vh"
@@ -828,6 +829,282 @@ package hce_tests_host_pkg;
   endclass
 
   // ==========================================================================
+  // irq_clear: events cleared in the clock of their first read
+  // ==========================================================================
+  // STATUS is read in every clock around an event, with both ready lines
+  // high, and irq in clock c must show IRQ_EN of the flags read at c - 5 and
+  // c - 4. A STATUS write accepted in the clock of the first read that sees
+  // the event clears it, so that no read sees the flag and irq stays low.
+  localparam int     IRQ_READS_BEFORE = 8;
+  localparam int     IRQ_READS_AFTER  = 8;
+  localparam longint IRQ_COMMIT_CLOCK = 27;
+  localparam longint IRQ_COMMIT_TIME  = 230;
+  localparam int     IRQ_SAT_DELAY    = 16;
+  localparam int     IRQ_SAT_GAIN     = 32767;
+  localparam int     IRQ_SAT_SPAN     = 10;
+
+  class hce_test_irq_clear extends hce_play_test;
+    function new(hce_env env);
+      super.new("irq_clear", env);
+    endfunction
+
+    virtual function longint clock_limit();
+      return 30000;
+    endfunction
+
+    // Reads of STATUS from clock first to last, and with clear_k >= 0 a W1C
+    // write of the flag accepted at clear_k, after which the flag is never
+    // read and irq stays low. The model spreads a window event (SAT) over
+    // its whole window, so a clear inside it leaves reads and irq undecided.
+    // Such an event is judged on the reads and the level, and the model
+    // must decide every clock only when exact is set.
+    task status_window(string what, int flag, longint first, longint last, longint clear_k,
+                       bit exact, output bit [31:0] seen[$]);
+      hce_axi_item reads[$];
+      hce_axi_item clear;
+      bit [31:0]   enable;
+      bit          hidden;
+      bit          expected;
+      logic        level;
+      int          answer;
+      int          compared;
+      int          undecided;
+      string       misplaced;
+      string       bad_reads;
+      string       bad_levels;
+      string       bad_answers;
+      string       high;
+
+      enable = 32'd1 << flag;
+      hidden = clear_k >= 0;
+      seen.delete();
+      scoreboard.check(now() <= first - 3,
+                       $sformatf("%s: clock %0d leaves room for the first read at %0d", what,
+                                 now(), first));
+
+      // Requests at their clocks
+      env.irq.watch(first + 5, last + 4);
+      fast.burst_wanted = 1;
+      until_clock(first - 2);
+      for (longint clock = first; clock <= last; clock++)
+        reads.push_back(env.axi.push_read(HCE_REG_STATUS));
+      if (hidden)
+        write_at(clear_k, HCE_REG_STATUS, enable, clear);
+      foreach (reads[index])
+        wait_item(reads[index]);
+      until_clock(last + 6);
+
+      // Acceptance clocks
+      foreach (reads[index])
+        if (!reads[index].accepted || reads[index].accept_k != first + index)
+          misplaced = {misplaced, $sformatf(" read for %0d at %0d", first + index,
+                                            reads[index].accept_k)};
+      if (hidden && (!clear.accepted || clear.accept_k != clear_k || clear.resp != PLAY_OKAY))
+        misplaced = {misplaced, $sformatf(" clear for %0d at %0d response %0d", clear_k,
+                                          clear.accept_k, clear.resp)};
+      scoreboard.check(misplaced == "", {what, ": requests accepted as planned,", misplaced});
+
+      // Reads against the model, and a hidden flag clear
+      foreach (reads[index]) begin
+        seen.push_back(reads[index].rdata);
+        if (!reads[index].expected_mask[flag])
+          undecided++;
+        if (!reads[index].match || reads[index].resp != PLAY_OKAY
+            || (hidden && (reads[index].rdata[flag] || (exact && !reads[index].expected_mask[flag]))))
+          bad_reads = {bad_reads, $sformatf(" clock %0d 0x%03h (model 0x%03h under 0x%03h)",
+                                            reads[index].accept_k, reads[index].rdata,
+                                            reads[index].expected_data,
+                                            reads[index].expected_mask & 32'h7FF)};
+      end
+      scoreboard.check(bad_reads == "", {what, ": STATUS reads,", bad_reads});
+
+      // irq of every clock from both reads before it
+      for (longint clock = first + 5; clock <= last + 4; clock++) begin
+        expected = ((seen[clock - 5 - first] | seen[clock - 4 - first]) & enable) != 0;
+        if (!env.irq.watch_level.exists(clock)) begin
+          bad_levels = {bad_levels, $sformatf(" %0d not sampled", clock)};
+          continue;
+        end
+        level = env.irq.watch_level[clock];
+        answer = env.irq.watch_answer[clock];
+        if (level === 1'b1)
+          high = {high, $sformatf(" %0d", clock)};
+        if (level !== expected)
+          bad_levels = {bad_levels, $sformatf(" %0d:%b", clock, level)};
+        if (answer >= 0)
+          compared++;
+        else
+          undecided++;
+        if (answer >= 0 ? answer != int'(expected) : hidden && exact)
+          bad_answers = {bad_answers, $sformatf(" %0d:%0d", clock, answer)};
+      end
+      $display("%s: reads %0d-%0d, clear at %0d, irq high at clocks%s, %0d of %0d clocks compared with the model, %0d reads and irq clocks undecided by it",
+               what, first, last, clear_k, (high == "") ? " none" : high, compared,
+               last - first, undecided);
+      scoreboard.check(bad_levels == "",
+                       {what, ": irq follows STATUS & IRQ_EN of the reads, differs at", bad_levels});
+      scoreboard.check(bad_answers == "", {what, ": model irq answers", bad_answers});
+      if (hidden && exact)
+        scoreboard.check(compared == last - first,
+                         $sformatf("%s: irq compared with the model on %0d of %0d clocks", what,
+                                   compared, last - first));
+      env.irq.watch(1, 0);
+    endtask
+
+    function longint first_seen(bit [31:0] seen[$], int flag, longint first);
+      foreach (seen[index])
+        if (seen[index][flag])
+          return first + index;
+      return -1;
+    endfunction
+
+    // Launch clock of the one captured DAC word with a saturated sample
+    function longint saturated_launch();
+      int     words[longint];
+      longint found;
+      for (int port = 0; port < 2; port++)
+        for (int index = 0; index < env.dac.captured[port].size(); index++)
+          for (int lane = 0; lane < 4; lane++)
+            if (env.dac.captured[port][index].i[lane] inside {32767, -32768}
+                || env.dac.captured[port][index].q[lane] inside {32767, -32768})
+              words[env.dac.captured[port][index].m] = 1;
+      if (words.size() != 1)
+        return -1;
+      void'(words.first(found));
+      return found + env.latency;
+    endfunction
+
+    // Commit taking effect at sample 230 in output clock 57, lane 2
+    task commit_case();
+      hce_axi_item items[$];
+      hce_axi_item item;
+      bit [31:0]   seen[$];
+
+      fast.burst_wanted = 1;
+      items.push_back(env.axi.push_write(HCE_REG_IRQ_EN, 32'd1 << HCE_ST_COMMIT));
+      items.push_back(env.axi.push_write(HCE_REG_COMMIT_LO, IRQ_COMMIT_TIME[31:0]));
+      items.push_back(env.axi.push_write(HCE_REG_COMMIT_HI, IRQ_COMMIT_TIME[63:32]));
+      stage(0, fixed_tap(0, 16'h1000, 0));
+      foreach (items[index]) begin
+        wait_item(items[index]);
+        scoreboard.check(items[index].resp == PLAY_OKAY,
+                         $sformatf("write to 0x%04h gives OKAY", items[index].addr));
+      end
+
+      write_at(IRQ_COMMIT_CLOCK, HCE_REG_COMMIT_CTRL, 32'h0000_0001, item);
+      scoreboard.check(item.accept_k == IRQ_COMMIT_CLOCK && item.resp == PLAY_OKAY,
+                       $sformatf("commit at %0d accepted at clock %0d, response %0d",
+                                 IRQ_COMMIT_TIME, item.accept_k, item.resp));
+      if (item.resp == PLAY_OKAY) begin
+        apply_commit(IRQ_COMMIT_TIME, 12'h001);
+        pending_time = IRQ_COMMIT_TIME;
+      end
+
+      status_window("COMMIT", HCE_ST_COMMIT, IRQ_COMMIT_TIME / 4 - IRQ_READS_BEFORE,
+                    IRQ_COMMIT_TIME / 4 + IRQ_READS_AFTER, IRQ_COMMIT_TIME / 4, 1, seen);
+    endtask
+
+    // Impulse through tap 0 at full gain saturates one DAC word. Two runs
+    // without a clear give the clock of the first read that sees SAT, and
+    // the third clears it in that clock.
+    task sat_case();
+      bit [31:0] seen[$];
+      longint    sample[3];
+      longint    launch[3];
+      longint    seen_k[2];
+      longint    estimate;
+      longint    event_k;
+      longint    shift;
+      int        lane;
+
+      write_ok(HCE_REG_IRQ_EN, 32'd1 << HCE_ST_SAT);
+      stage(0, fixed_tap(mu_delay(IRQ_SAT_DELAY, 0, 0), IRQ_SAT_GAIN, 0));
+      commit_ok(plan(80, 0), 12'h001);
+      wait_applied();
+      lane = $urandom_range(2, 1);
+
+      for (int run = 0; run < 3; run++) begin
+        clear_flags(32'd1 << HCE_ST_SAT);
+        capture(1);
+        sample[run] = plan(40 + $urandom_range(20), lane);
+        env.adc[0].stimulus.set_impulse(sample[run], 2047, 2047);
+        estimate = (sample[run] + IRQ_SAT_DELAY) / 4 + env.latency;
+        if (run < 2) begin
+          status_window($sformatf("SAT run %0d", run), HCE_ST_SAT, estimate - IRQ_SAT_SPAN,
+                        estimate + IRQ_SAT_SPAN, -1, 0, seen);
+          seen_k[run] = first_seen(seen, HCE_ST_SAT, estimate - IRQ_SAT_SPAN);
+        end else begin
+          event_k = seen_k[0] + (sample[2] - sample[0]) / 4;
+          status_window("SAT", HCE_ST_SAT, event_k - IRQ_READS_BEFORE,
+                        event_k + IRQ_READS_AFTER, event_k, 0, seen);
+        end
+        launch[run] = saturated_launch();
+        capture(0);
+        $display("SAT run %0d: impulse at sample %0d, saturated word launched at clock %0d%s",
+                 run, sample[run], launch[run],
+                 (run < 2) ? $sformatf(", first read at clock %0d", seen_k[run]) : "");
+        scoreboard.check(launch[run] >= 0,
+                         $sformatf("SAT run %0d: one saturated DAC word", run));
+      end
+
+      // Same offsets in every run
+      for (int run = 0; run < 2; run++)
+        scoreboard.check(seen_k[run] >= launch[run] - 4 && seen_k[run] <= launch[run] + 4,
+                         $sformatf("SAT run %0d: first read at %0d, word launched at %0d", run,
+                                   seen_k[run], launch[run]));
+      shift = (sample[1] - sample[0]) / 4;
+      scoreboard.check(seen_k[1] - seen_k[0] == shift && launch[1] - launch[0] == shift,
+                       "SAT runs 0 and 1 seen at the same offset");
+      shift = (sample[2] - sample[0]) / 4;
+      scoreboard.check(launch[2] - launch[0] == shift,
+                       $sformatf("SAT: cleared word launched at %0d, clock %0d planned",
+                                 launch[2], launch[0] + shift));
+    endtask
+
+    // In-time group, then a late last group completing at the limit with
+    // PLAY_END and BANK0_FREE
+    task late_case();
+      hce_scenario scenario;
+      bit [31:0]   seen[$];
+      longint      start_sample;
+      longint      event_k;
+      int          lane;
+
+      lane = $urandom_range(3);
+      scenario = new();
+      scenario.groups.push_back(make_group(1, s_min + lane, 1));
+      scenario.groups.push_back(make_group(1, s_min + lane + 60, 1));
+      scenario.groups[$].last_scenario = 1;
+      scenario.chunk_groups.push_back(2);
+      load_chunk(scenario, 0, 0);
+      fast.burst_wanted = 1;
+      arm_ok(0, scenario.records(0));
+      write_ok(HCE_REG_IRQ_EN, 32'd1 << HCE_ST_LATE);
+      clear_flags('1);
+      start(start_sample);
+      scenario.predict(start_sample, s_min);
+      scoreboard.check(!scenario.groups[0].late && scenario.groups[1].late,
+                       "LATE: second group planned late");
+      apply_group(scenario.groups[0]);
+
+      event_k = scenario.groups[1].complete / 4;
+      status_window("LATE", HCE_ST_LATE, event_k - IRQ_READS_BEFORE, event_k + IRQ_READS_AFTER,
+                    event_k, 1, seen);
+      scoreboard.check(first_seen(seen, HCE_ST_PLAY_END, event_k - IRQ_READS_BEFORE) == event_k,
+                       $sformatf("LATE: group completes at clock %0d", event_k));
+    endtask
+
+    task body();
+      commit_case();
+      read_play_config();
+      sat_case();
+      late_case();
+      clocks(100);
+      finish_checks();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
   function automatic hce_test_base hce_make_host_test(string name, hce_env env);
@@ -837,6 +1114,7 @@ package hce_tests_host_pkg;
     hce_test_registers        registers;
     hce_test_trigger          trigger;
     hce_test_random           random;
+    hce_test_irq_clear        irq_clear;
     case (name)
       "commit_late": begin
         commit_late = new(env);
@@ -861,6 +1139,10 @@ package hce_tests_host_pkg;
       "random": begin
         random = new(env);
         return random;
+      end
+      "irq_clear": begin
+        irq_clear = new(env);
+        return irq_clear;
       end
       default: return null;
     endcase
