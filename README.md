@@ -90,47 +90,53 @@ simulation figures come from the RTL in the simulator.
 | Test plan cover points | all hit | 34 of 34 | `make coverage` |
 | Sequencer proofs at small sizes with a host write and read every clock: commit order, atomicity, nothing lost or applied twice, host port decisions | pass | pass: k-induction depth 20, three by PDR, three properties bounded to depth 80, cover reached | `make formal` |
 | Mutants of the emulator's units killed or proved equivalent | at least 30 rows, half control, at most 2 waived | 43 rows, 23 in control: 38 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Worst setup slack, Duplex, ASAP7 slow corner, 450 MHz | 0 ps | +95.0 ps (timing report), +237 ps (layout estimate), no failing endpoint, clock not relaxed | `make synth` |
-| Worst setup slack, Array, ASAP7 slow corner, 450 MHz | 0 ps | +30.7 ps (timing report), +89 ps (layout estimate), no failing endpoint, clock not relaxed | `make synth SYNTH_BUILD=ARRAY` |
-| Duplex cells, registers and area after synthesis | | 3.47 M cells, 620,989 registers, 683,884 um2, 592 macros | `make synth` |
-| Array cells, registers and area after synthesis | | 3.54 M cells, 600,950 registers, 610,419 um2, 304 macros | `make synth SYNTH_BUILD=ARRAY` |
+| Worst setup slack, Duplex, ASAP7 slow corner, 450 MHz | 0 ps | +114.0 ps (timing report), +265 ps (layout estimate), no failing endpoint, clock not relaxed | `make synth` |
+| Worst setup slack, Array, ASAP7 slow corner, 450 MHz | 0 ps | +21.1 ps (timing report), +89 ps (layout estimate), no failing endpoint, clock not relaxed | `make synth SYNTH_BUILD=ARRAY` |
+| Duplex cells, registers and area after synthesis | | 3.47 M cells, 620,989 registers, 683,949 um2, 592 macros | `make synth` |
+| Array cells, registers and area after synthesis | | 3.54 M cells, 600,950 registers, 610,484 um2, 304 macros | `make synth SYNTH_BUILD=ARRAY` |
 | Full-size Duplex netlist, started from X, single_tap against the reference model | pass, control outputs known after reset | pass, 5,264 DAC words, AXI valids and readys and irq known | `make synth`, then `make gate-single_tap` |
 
 The worst setup slack of each unit in the full-size synthesis (timing
 report, ps) is listed in the following table. Both builds were synthesized at
-high effort with the clock not relaxed, from the RTL of this release.
+high effort with the clock not relaxed, from the present RTL.
 
 | Unit | Duplex cells | Duplex worst | Duplex failing endpoints | Array cells | Array worst | Array failing endpoints |
 |---|---|---|---|---|---|---|
-| Host module (register unit and sequencer) | 51,515 | +248.4 | 0 | 50,595 | +343.9 | 0 |
-| Tap controller | 632,028 | +95.0 | 0 | 905,852 | +30.7 | 0 |
-| Delay memory (each) | 188,327 | +522.6 | 0 | 185,353 | +599.2 | 0 |
-| Farrow bank (Duplex: one, two inputs; Array: each) | 1,769,293 | +270.8 | 0 | 878,492 | +275.6 | 0 |
+| Host module (register unit and sequencer) | 51,596 | +114.0 | 0 | 50,640 | +376.2 | 0 |
+| Tap controller | 632,075 | +114.4 | 0 | 906,443 | +21.1 | 0 |
+| Delay memory (each) | 188,327 | +522.6 | 0 | 185,109 | +550.7 | 0 |
+| Farrow bank (Duplex: one, two inputs; Array: each) | 1,770,505 | +270.8 | 0 | 878,492 | +275.6 | 0 |
 | Combiner (each) | 209,766 | +389.3 | 0 | 209,750 | +389.4 | 0 |
-| Noise source (worse of two) | 111,447 | +190.5 | 0 | 111,492 | +190.5 | 0 |
+| Noise source (source 0, both at +190.5) | 111,490 | +190.5 | 0 | 111,892 | +190.5 | 0 |
 
-The worst path of both builds is the first clock of the delay accumulator's
-two-clock sum (the rate into the low 24 bits, `u_loop_sums.g_far[5].low_q`), which
-synthesis builds as a ripple adder.
+The worst path of the Array build is the first clock of the delay
+accumulator's two-clock sum (the rate into the low 24 bits,
+`u_loop_sums.g_far[5].low_q`), which synthesis builds as a ripple adder. In
+the Duplex build the same path has a slack of 114.4 ps. The worst path of the Duplex build runs from the
+AXI input `s_axi_wvalid`, under its input delay of 890 ps, to the write
+credit register of the AXI front end.
 
 Each unit, or a slice of it where the unit is past the size of one run, was
 laid out alone under `syn/hce_unit.sdc` at 450 MHz, with separate minimum and
 maximum delays on every port, and timed at the slow (WC) and fast (BC)
 corners after routing. The results, from `make pnr-<unit>` and
-`pnr/report.py`, are listed in the following table. Every routed netlist was
-proved equal to its RTL by the equivalence checker. The host module, the
-combiner and the tap slice were laid out from the RTL of this release, and
-the delay memory, the Farrow lane and noise source 0 from the RTL of the
-previous landing, whose modules this release leaves unchanged.
+`pnr/report.py`, are listed in the following table with the build that each
+row stands for. Every routed netlist was proved equal to its RTL by the
+equivalence checker. The register unit with the sequencer and the Array tap
+slice were laid out from the present RTL. The other rows were laid out from
+earlier RTL whose modules are unchanged since. The register unit differs
+between the builds only in the build number of the CONFIG register, and was
+laid out with the Duplex value.
 
-| Unit laid out | Cells | Macros | WC setup / hold ps | BC setup / hold ps | Reset recovery / removal ps (WC; BC) | Router DRC | Nets routed | Equivalent |
-|---|---|---|---|---|---|---|---|---|
-| Register unit and sequencer (hce_host), whole | 69,032 | 16 | 696 / 49 | 1,103 / 7 | 745 / 265; 1,348 / 120 | 0 | 70,621 of 70,621 | yes |
-| Tap controller, one tap | 62,941 | 0 | 662 / 32 | 1,334 / 1 | 1,263 / 132; 1,596 / 60 | 0 | 70,491 of 70,491 | yes |
-| Delay memory, head and one of 12 replicas | 31,945 | 24 | 992 / 46 | 1,424 / 5 | 1,424 / 173; 1,673 / 70 | 0 | 33,623 of 33,623 | yes |
-| Farrow bank, one two-input lane of 48 | 50,931 | 0 | 583 / 41 | 1,308 / 4 | no reset | 0 | 65,822 of 65,822 | yes |
-| Combiner, whole | 276,218 | 0 | 482 / 56 | 1,344 / 10 | 1,142 / 140; 1,534 / 50 | 0 | 346,956 of 346,956 | yes |
-| Noise source 0, whole | 124,871 | 0 | 382 / 46 | 1,315 / 4 | 1,083 / 201; 1,499 / 97 | 0 | 149,634 of 149,634 | yes |
+| Unit laid out | Build | Cells | Macros | WC setup / hold ps | BC setup / hold ps | Reset recovery / removal ps (WC; BC) | Router DRC | Nets routed | Equivalent |
+|---|---|---|---|---|---|---|---|---|---|
+| Register unit and sequencer (hce_host), whole | both | 69,767 | 16 | 587 / 46 | 1,099 / 5 | 645 / 267; 1,309 / 127 | 0 | 71,356 of 71,356 | yes |
+| Tap controller, one tap with one output (`tap_slice`) | Duplex | 62,941 | 0 | 662 / 32 | 1,334 / 1 | 1,263 / 132; 1,596 / 60 | 0 | 70,491 of 70,491 | yes |
+| Tap controller, one tap with two outputs (`tap_slice_array`) | Array | 90,334 | 0 | 600 / 41 | 1,372 / 3 | 1,077 / 104; 1,518 / 42 | 0 | 102,114 of 102,114 | yes |
+| Delay memory, head and one of 12 replicas | both | 31,945 | 24 | 992 / 46 | 1,424 / 5 | 1,424 / 173; 1,673 / 70 | 0 | 33,623 of 33,623 | yes |
+| Farrow bank, one two-input lane of 48 | Duplex | 50,931 | 0 | 583 / 41 | 1,308 / 4 | no reset | 0 | 65,822 of 65,822 | yes |
+| Combiner, whole | both | 276,218 | 0 | 482 / 56 | 1,344 / 10 | 1,142 / 140; 1,534 / 50 | 0 | 346,956 of 346,956 | yes |
+| Noise source 0, whole | both | 124,871 | 0 | 382 / 46 | 1,315 / 4 | 1,083 / 201; 1,499 / 97 | 0 | 149,634 of 149,634 | yes |
 
 ## CIR accumulator
 
@@ -203,12 +209,12 @@ Every figure below was measured by the make target named beside it.
 
 | Item | Reason |
 |---|---|
-| Thin setup margins at full size | Both builds meet 450 MHz at full size, by +95.0 ps (Duplex) and +30.7 ps (Array) in the timing report (`make synth`), and no build was laid out whole. The paths nearest the clock, found in the full-size and unit runs, are the first clock of the delay accumulator's two-clock sum (a 24-bit ripple add from the rate register), the sequencer's apply lane, which fans out to every tap's commit selects in one clock (+269 ps at the border of the one-tap slice), the staging-set clear of the host module, which fans out to 6,144 staging bits (+325 ps in the unit), and the noise transform's stage-6 add (+276 ps in the unit). The upper 32-bit increments of the timebase counters are 29 to 32 logic levels deep, though about 530 ps from the clock in the unit run. |
-| Layout at reduced sizes | The tap controller, delay memory and Farrow bank were laid out as one slice each, noise source 1 was not laid out (it differs from source 0 only in its addend), and no build was laid out whole. The combiner meets timing only with repair margins of 40 ps setup and 15 ps hold set for it alone in `pnr/units.mk`. Hold slack at BC is 1 to 10 ps on every unit (1 ps on the tap slice). |
+| Thin setup margins at full size | Both builds meet 450 MHz at full size, by +114.0 ps (Duplex) and +21.1 ps (Array) in the timing report (`make synth`), and no build was laid out whole. The paths nearest the clock, found in the full-size and unit runs, are the AXI write-valid input into the front end's write credit (+114.0 ps in the Duplex run), the first clock of the delay accumulator's two-clock sum (a 24-bit ripple add from the rate register), the sequencer's apply lane, which fans out to every tap's commit selects in one clock (+269 ps at the border of the one-tap slice), the staging-set clear of the host module, which fans out to 6,144 staging bits (+325 ps in the unit), and the noise transform's stage-6 add (+276 ps in the unit). The upper 32-bit increments of the timebase counters are 29 to 32 logic levels deep, though about 530 ps from the clock in the unit run. |
+| Layout at reduced sizes | The tap controller (one slice for each build), delay memory and Farrow bank were laid out as one slice each, noise source 1 was not laid out (it differs from source 0 only in its addend), and no build was laid out whole. The Farrow lane was laid out with the two inputs of the Duplex bank, and the Array's one-input lane, which is the same lane with one input fewer, was not laid out. The combiner meets timing only with repair margins of 40 ps setup and 15 ps hold set for it alone in `pnr/units.mk`. Hold slack at BC is 1 to 10 ps on every unit (1 ps on the Duplex tap slice and 3 ps on the Array tap slice). |
 | Three sequencer properties bounded | That the drain after a stop ends inside the 15-clock hold, that a cancel drops only a host commit, and that no host write shares a bank with the fetch are proved to depth 80 only, and the local and fetch proofs assume them. The unbounded proof that a group reaches the pending set in time (task time of `formal/hce_seq.sby`) did not finish in 20 minutes and is not in CI. Two attempts at k-induction to depth 20 with invariants over the pending set, playback state, bank ownership, fetch state and stop hold passed the base case to depth 20, but induction failed on the lateness limit of the fetch after a start (first attempt: the first fetch waiting for its bank, second: the limit taken from the start time), and each run took about 15 minutes beside other jobs. The invariants run in simulation as assertions of the sequencer checker. |
 | One sequencer branch not covered | 143 of 144 sequencer branches are hit (`make coverage`). |
 | Mutants M12 and M32 waived | Reset values that no reachable state reads (dv/mutants/waivers.tsv). |
-| Full-size synthesis needs about 16 GB | The Duplex run of this release took 15 minutes on 8 threads with a peak near 16 GB, and the Array run 21 minutes on 6 threads beside other jobs with 8.6 GB (`make synth`). A Duplex run beside other large jobs on a 24 GB machine was killed for lack of memory, here as in earlier work. |
+| Full-size synthesis needs about 16 GB | The Duplex run of the present RTL took 13 minutes on 6 threads with a peak of 16.0 GB, and the Array run 10 minutes on 6 threads with 7.7 GB (`make synth`). A Duplex run beside other large jobs on a 24 GB machine was killed for lack of memory, here as in earlier work. |
 | CIR accumulator not yet covered, proved or laid out | Its line and branch coverage, formal proofs and layout are not made yet. Its units run under bound checkers in every CIR run, and its full-size synthesis is listed above. |
 | CIR detector margin | The CIR accumulator meets 450 MHz by +33.2 ps in the timing report (`make synth SYNTH_BUILD=CIR`), on the detector's power add. The stamp's 36-bit operand subtracts missed by 31 ps in an earlier run of the whole block and are now formed in two halves. |
 | CIR edge fraction is linear in power | The fraction g interpolates linearly between the powers of two taps, as specified. On the Gaussian pulse of `make cir-physical` the edge position lies 1.75 to 2.26 samples before the pulse peak, depending on the fractional delay, so it increases with the delay but its spread over one sample is 0.5 sample (about 280 ps at 1.8 GS/s). |
