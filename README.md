@@ -79,14 +79,14 @@ simulation figures come from the RTL in the simulator.
 | Noise sequence against its software model | bit exact, 2^20 values | bit exact, 2,187,184 values | `make unit-noise` |
 | Noise at both DAC outputs with no signal against the reference model | bit exact, 2^20 samples | bit exact, 2^20 samples an output, both builds | `make top-noise_bits`, `make array-noise_bits` |
 | Noise power at the DAC, 3.0, 300 and 6,000 LSB rms, worst of 4 seeds and both outputs | 0.1 dB | +0.045, -0.021, +0.035 dB (Duplex and Array alike) | `make top-noise_power`, `make array-noise_power` |
-| Duplex top-level runs, every DAC word, response and read compared with the reference model | all pass | 139 of 139 | `make test-top` |
-| Array top-level runs, both outputs compared with the reference model | all pass | 114 of 114 | `make test-array` |
+| Duplex top-level runs, every DAC word, response and read compared with the reference model | all pass | 141 of 141 | `make test-top` |
+| Array top-level runs, both outputs compared with the reference model | all pass | 116 of 116 | `make test-array` |
 | Relative phase and delay between the Array outputs | within tolerance | 0.072 degree and 0.12 ps worst over 4 seeds | `make test-array` (relative_phase) |
 | Host writes accepted, burst with BREADY high | one a clock | 1.000 writes per clock | `make top-play_swaps` |
 | Refill of a 128-record bank with its arm write | | 2,049 clocks | `make top-play_swaps` |
 | Sustained playback, 128 records per (2,048 + 1 + D + COMMIT_LEAD / 4 + h) clocks, D = 3, h = 100 | no underrun over 4 refills | no underrun, and one clock faster underruns as predicted | `make top-play_swaps`, `make top-play_swaps_fast` |
 | Register read and write response, BREADY and RREADY high | | R at k + 6, B at k + 5, slowest scenario RAM read 8 clocks with the sequencer idle, both builds | `make top-read_queue`, `make array-read_queue` |
-| Line and branch coverage of the emulator's RTL, both builds' units and the Duplex top | 90 % | 100.0 % of 1,088 lines, 99.8 % of 514 branches, the constant functions of the carry-save, noise and rotation modules left out (dv/coverage/exclusions.txt) | `make coverage` |
+| Line and branch coverage of the emulator's RTL, both builds' units and the Duplex top | 90 % | 100.0 % of 1,088 lines, 99.8 % of 516 branches, the constant functions of the carry-save, noise and rotation modules left out (dv/coverage/exclusions.txt) | `make coverage` |
 | Test plan cover points | all hit | 34 of 34 | `make coverage` |
 | Sequencer proofs at small sizes with a host write and read every clock: commit order, atomicity, nothing lost or applied twice, host port decisions | pass | pass: k-induction depth 20, three by PDR, three properties bounded to depth 80, cover reached | `make formal` |
 | Mutants of the emulator's units killed or proved equivalent | at least 30 rows, half control, at most 2 waived | 43 rows, 23 in control: 38 killed, 3 proved equivalent, 2 waived | `make mutants` |
@@ -195,7 +195,7 @@ Every figure below was measured by the make target named beside it.
 
 | Quantity | Target | Measured | Make target |
 |---|---|---|---|
-| Top-level runs, every response, read, result register and CIR word compared with the reference model | all pass | 55 of 55 | `make test-cir` |
+| Top-level runs, every response, read, result register and CIR word compared with the reference model | all pass | 57 of 57 | `make test-cir` |
 | DONE after the clock that carries the last accumulated sample | at most 2,048 clocks, as the specification's formula | 1,944 clocks at most (K = 32, S = 16, W = 1,023), 19 settings, every one equal to the formula | `make cir-done-time` |
 | Reference model against the independent NumPy model, every result and CIR entry | 0 mismatches | 102 configurations, 0 mismatches | `make cir-crosscheck` |
 | Single path at 16 fractional delays, m-sequences of 31 and 127 at two samples per chip (P = 992, 1,016), N = 32, SNR 20 dB | first path at the right tap, edge position increasing with the delay | pass, spread of edge position minus delay 0.507 and 0.502 samples | `make cir-physical` |
