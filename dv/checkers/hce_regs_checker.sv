@@ -270,10 +270,14 @@ module hce_regs_file_checker (
 );
 
   logic judged = 1'b0;
+  logic [10:0] event_kept;
 
   always @(posedge clk) begin
     judged <= 1'b1;
   end
+
+  // The write accepted in an event's own clock drops it
+  assign event_kept = event_set & ~clear_next;
 
   a_irq_registered :
   assert property (@(posedge clk) disable iff (!rst_n || !judged)
@@ -287,14 +291,14 @@ module hce_regs_file_checker (
   else $fatal(1, "a_status_falls_by_clear");
   a_status_rises_by_event :
   assert property (@(posedge clk) disable iff (!rst_n || !judged)
-      $past(rst_n) |-> (status & ~$past(status) & ~$past((event_set & ~clear_next) | flags)) == 11'd0)
+      $past(rst_n) |-> (status & ~$past(status) & ~$past(event_kept | flags)) == 11'd0)
   else $fatal(1, "a_status_rises_by_event");
 
   // An event survives the clear applied beside it, unless the next clear,
   // the one of a write accepted in the event's own clock, removes it
   a_event_survives_clear :
   assert property (@(posedge clk) disable iff (!rst_n || !judged)
-      $past(rst_n) |-> (($past((event_set & ~clear_next) | flags)) & ~status) == 11'd0)
+      $past(rst_n) |-> (($past(event_kept | flags)) & ~status) == 11'd0)
   else $fatal(1, "a_event_survives_clear");
   a_event_of_clear_clock_dropped :
   assert property (@(posedge clk) disable iff (!rst_n || !judged)

@@ -136,14 +136,7 @@ void hce_flag_prune(struct hce_flag *flag, int64_t clock)
     for (i = 0; i < flag->count; i++) {
         struct hce_event *event = &flag->event[i];
         if (event->late < clock) {
-            int state;
-            if (event->late < clear)
-                state = HCE_NO;
-            else if (event->early >= clear && !event->optional)
-                state = HCE_YES;
-            else
-                state = HCE_MAYBE;
-            flag->summary = combine(flag->summary, state);
+            flag->summary = combine(flag->summary, event_state(event, clear, event->late, 0));
         } else {
             flag->event[kept++] = *event;
         }
@@ -185,12 +178,8 @@ int hce_flag_state(const struct hce_flag *flag, int64_t clock)
 int hce_flag_line(const struct hce_flag *flag, int64_t clock)
 {
     int64_t write = HCE_POS_WRITE(clock);
-    int i, unseen = flag->clear_before == write;
 
-    for (i = 0; i < flag->clear_count; i++)
-        if (flag->clear[i] == write)
-            unseen = 1;
-    return flag_view(flag, HCE_POS_EVENT(clock), unseen);
+    return flag_view(flag, HCE_POS_EVENT(clock), last_clear(flag, write) == write);
 }
 
 /* ----------------------------------------------------------------------------
